@@ -1,0 +1,56 @@
+# =============================================================================
+# Makefile : Poissy-LL build, lint and test targets
+# =============================================================================
+
+SHELL       := /bin/bash
+PYTHON      ?= python3
+BUILD       ?= build
+JOBS        ?= $(shell nproc)
+TOP         := pyl_link
+FILELIST    := rtl/pyl_link.f
+MACRO_MODELS := syn/models/pyl_asap7_macros.f
+
+.PHONY: all lint lint-verilator lint-slang test vectors elab model clean
+
+all: lint test elab
+
+# =============================================================================
+# Lint, both shipped builds
+# =============================================================================
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -Irtl rtl/lint/waivers.vlt -f $(FILELIST) --top-module $(TOP)
+	verilator --lint-only -Wall -Irtl -DPYL_ASAP7_MACROS rtl/lint/waivers.vlt \
+	  -f $(MACRO_MODELS) -f $(FILELIST) --top-module $(TOP)
+
+lint-slang:
+	slang -Irtl -f $(FILELIST) --top $(TOP) -Werror
+	slang -Irtl -DPYL_ASAP7_MACROS -f $(MACRO_MODELS) -f $(FILELIST) --top $(TOP) -Werror
+
+# =============================================================================
+# Tests
+# =============================================================================
+vectors:
+	$(PYTHON) dv/scripts/gen_vectors.py
+
+test: vectors
+	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD)/test $(BENCHES)
+
+test-nightly: vectors
+	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD)/test --tags nightly $(BENCHES)
+
+# =============================================================================
+# Elaboration check
+# =============================================================================
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# =============================================================================
+# Model check, outside CI
+# =============================================================================
+include model/model.mk
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1019 @@
+.. =============================================================================
+.. interface.rst : Poissy-LL interface specification
+.. =============================================================================
+
+==================================
+Poissy-LL Interface Specification
+==================================
+
+1 Design
+========
+
+Poissy-LL is one end of a flit-mode chip-to-chip link. Two instances, one on
+each die, exchange 256-byte flits over a PHY interface of eight lanes of 64 bits
+per clock. Messages of 1 to 16 slots of 16 bytes enter on a 512-bit AXI4-Stream
+port, are packed into the 15 payload slots of a flit, protected by a CRC-32 and
+three interleaved Reed-Solomon codewords, and held in a 64-flit replay buffer
+until the peer acknowledges them. The receiving end corrects one symbol per
+interleave, checks the CRC, reorders flits in a 64-entry buffer and delivers
+every message once and in order on its own 512-bit AXI4-Stream port.
+
+The block has one clock (``clk_i``, 333 MHz) and one active-low asynchronous
+reset (``rst_ni``). The APB4 port runs on the same clock. The link runs at x8,
+x4 or x2, where a flit takes 4, 8 or 16 cycles. This document calls that period
+a flit time.
+
+Every number that verification needs is given once in this document. Where a
+rule says "the specification's limit", it refers to the figures below.
+
+2 Ports
+=======
+
+The top level is ``pyl_link``. Its ports are listed in the table below. Widths
+are in bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 6 64
+
+   * - Port
+     - Width
+     - Dir
+     - Meaning
+   * - ``clk_i``
+     - 1
+     - in
+     - Clock, 333 MHz
+   * - ``rst_ni``
+     - 1
+     - in
+     - Asynchronous reset, active low, released synchronously to ``clk_i``
+   * - ``s_axis_tdata_i``
+     - 512
+     - in
+     - Transmit slot data, slot s in bits 128s+127 to 128s
+   * - ``s_axis_tkeep_i``
+     - 64
+     - in
+     - Byte keep, a prefix of whole slots
+   * - ``s_axis_tuser_i``
+     - 4
+     - in
+     - Start mark per slot
+   * - ``s_axis_tlast_i``
+     - 1
+     - in
+     - The last kept slot ends a message
+   * - ``s_axis_tvalid_i``
+     - 1
+     - in
+     - Transmit beat valid
+   * - ``s_axis_tready_o``
+     - 1
+     - out
+     - Transmit beat accepted
+   * - ``m_axis_tdata_o``
+     - 512
+     - out
+     - Receive slot data
+   * - ``m_axis_tkeep_o``
+     - 64
+     - out
+     - Byte keep, a prefix of whole slots
+   * - ``m_axis_tuser_o``
+     - 5
+     - out
+     - Start mark per slot (bits 3 to 0) and abort (bit 4)
+   * - ``m_axis_tlast_o``
+     - 1
+     - out
+     - The last kept slot ends a message
+   * - ``m_axis_tvalid_o``
+     - 1
+     - out
+     - Receive beat valid
+   * - ``m_axis_tready_i``
+     - 1
+     - in
+     - Receive beat accepted
+   * - ``paddr_i``
+     - 12
+     - in
+     - APB byte address
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - 1
+     - in
+     - APB4 control
+   * - ``pwdata_i``
+     - 32
+     - in
+     - APB write data
+   * - ``pstrb_i``
+     - 4
+     - in
+     - APB write byte strobes
+   * - ``pprot_i``
+     - 3
+     - in
+     - APB protection, ignored
+   * - ``prdata_o``
+     - 32
+     - out
+     - APB read data
+   * - ``pready_o``
+     - 1
+     - out
+     - APB ready, low in reset, otherwise high (no wait states)
+   * - ``pslverr_o``
+     - 1
+     - out
+     - APB error (section 11)
+   * - ``irq_o``
+     - 1
+     - out
+     - Level interrupt, OR of enabled pending sources
+   * - ``phy_tx_data_o``
+     - 8 x 64
+     - out
+     - Transmit data per lane
+   * - ``phy_tx_valid_o``
+     - 8
+     - out
+     - Transmit valid per lane
+   * - ``phy_rx_data_i``
+     - 8 x 64
+     - in
+     - Receive data per lane
+   * - ``phy_rx_valid_i``
+     - 8
+     - in
+     - Receive valid per lane
+   * - ``phy_lane_en_o``
+     - 8
+     - out
+     - Lane enable (transmit and receive of the lane)
+   * - ``phy_lane_ready_i``
+     - 8
+     - in
+     - Lane ready, raised by the PHY some time after the enable
+   * - ``phy_eidle_req_o``
+     - 1
+     - out
+     - Electrical-idle request
+   * - ``phy_eidle_ack_i``
+     - 1
+     - in
+     - Electrical-idle acknowledge
+
+In reset, ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o``,
+``phy_tx_valid_o`` and ``irq_o`` are low, ``phy_lane_en_o`` is 0x03 and
+``phy_eidle_req_o`` is high.
+
+3 AXI4-Stream slot stream
+=========================
+
+3.1 Normal operation
+--------------------
+
+Both AXI4-Stream ports carry a stream of 16-byte slots, up to four per beat. A
+message is 1 to 16 consecutive slots, and bits 3 to 0 of byte 0 of its first
+slot hold its length in slots minus one. A beat can hold the end of one message
+and the start of the next, and a message can span several beats. The rules
+below apply to both ports.
+
+- ``TKEEP`` keeps a prefix of 1 to 4 whole slots: each 16-bit group of
+  ``TKEEP`` is all ones or all zeros, and no kept group follows a dropped one.
+- ``TUSER[s]`` is set exactly on the kept slots that are the first slot of a
+  message.
+- ``TLAST`` is set exactly when the last kept slot of the beat is the last slot
+  of a message. Any beat may be partial, with or without ``TLAST``.
+- Slots of a beat are taken in order, slot 0 first.
+
+The transmit port accepts up to four slots a cycle. The receive port delivers
+the slots of one flit at up to four a cycle and never mixes slots of two flits
+in one beat.
+
+3.2 Malformed transmit messages
+-------------------------------
+
+The packer checks every message against its length field before the message is
+committed to a flit. A message is malformed when one of its beats breaks a rule
+of section 3.1: a ``TKEEP`` that is not a prefix of 1 to 4 whole slots, a slot
+that should start a message without its start mark, a start mark inside a
+message, or a ``TLAST`` that disagrees with the length fields. A malformed
+message is dropped whole, together with every following slot up to the next
+slot with a start mark, and nothing of it is sent. Each drop raises the
+``MALFORMED`` counter event once and the ``MALFORMED`` interrupt. A beat with a
+bad ``TKEEP`` is dropped whole and counted once with the message it belongs to.
+
+3.3 Receive port
+----------------
+
+``TUSER[4]`` (abort) is set on a beat that ends a message cut short by a link
+restart (section 8.3). Such a beat has ``TKEEP`` all zeros, ``TLAST`` set and
+no start mark, and it carries no slot. The messages that the restart did not
+touch are delivered unchanged. The receive port holds ``TVALID`` and the beat
+stable until ``TREADY``.
+
+4 Flit format
+=============
+
+4.1 Bytes
+---------
+
+Each flit is 256 bytes, numbered 0 to 255 in transmission order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bytes
+     - Content
+   * - 0 to 5
+     - Header
+   * - 6 to 245
+     - Payload, 15 slots of 16 bytes, slot k at bytes 6+16k to 21+16k
+   * - 246 to 249
+     - CRC-32, least significant byte first
+   * - 250 to 255
+     - Reed-Solomon check bytes
+
+The slot count of a payload flit is 1 to 15. Unused slots of a payload flit and
+the whole payload of control and init flits are sent as zeros and ignored by
+the receiver.
+
+4.2 Header
+----------
+
+The header is 48 bits. Header bit i is bit (i mod 8) of flit byte (i div 8).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - Type
+     - 1:0
+     - 0 payload, 1 control, 2 init, 3 reserved (a good flit of type 3 is
+       counted as a protocol drop and ignored)
+   * - Sequence
+     - 11:2
+     - Payload flit: its sequence number. Control flit: the sequence number of
+       the last new payload flit sent (1023 before the first). Init flit: 0.
+   * - ACK
+     - 21:12
+     - Sequence number of the last payload flit received in order (1023 before
+       the first)
+   * - NAK offset
+     - 28:22
+     - 0 for none, otherwise flit (ACK + offset) mod 1024 is missing
+   * - Credit
+     - 35:29
+     - Flit credits returned since link-up, modulo 128
+   * - Power message
+     - 39:36
+     - Section 4.3. Init flits carry the seen bit in bit 36 and the up bit in
+       bit 37.
+   * - First-message offset
+     - 43:40
+     - Slot where the first message that starts in this flit begins, 15 if
+       none starts (15 in control and init flits)
+   * - Slot count
+     - 47:44
+     - Payload slots in use, 1 to 15 (0 in control and init flits)
+
+Init flits carry 0 in the ACK, NAK offset and credit fields.
+
+4.3 Power messages
+------------------
+
+The codes of the power message field of payload and control flits are listed
+below. Other codes are ignored by the receiver.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - NONE
+     - No message
+   * - 1, 2, 3
+     - REQ_X8, REQ_X4, REQ_X2
+     - Width request (section 8.4)
+   * - 5, 6, 7
+     - ACK_X8, ACK_X4, ACK_X2
+     - Width acknowledge
+   * - 8
+     - RETRAIN
+     - The sender is retraining its transmitter (section 7.7)
+   * - 9
+     - CREDIT_REQ
+     - The sender has waited for credit; the receiver answers with a header
+       that carries its current credit count (section 7.3)
+
+A power message is carried by exactly one outgoing header. A message that a
+lost flit carried is recovered by the sender's timeout (width request) or by
+repetition (credit request). A width acknowledge and a retrain message are not
+repeated (section 8.4 and 7.7 say what covers their loss).
+
+5 CRC and FEC
+=============
+
+The CRC is the IEEE 802.3 CRC-32 (reflected, polynomial 0x04C11DB7, initial
+value and final XOR all ones), equal to zlib's ``crc32`` over bytes 0 to 245.
+It is stored least significant byte first in bytes 246 to 249.
+
+FEC uses GF(2^8) with the primitive polynomial 0x11D and alpha = 2. Codeword i
+(i = 0, 1, 2) is made of the flit bytes whose index modulo 3 equals i, in
+increasing order, the first byte being the highest-degree coefficient.
+Codeword 0 has 86 bytes and codewords 1 and 2 have 85. The generator is
+g(x) = (x + 1)(x + alpha), and the check bytes are the last two symbols of each
+codeword: bytes 252 and 255 for codeword 0, 250 and 253 for codeword 1, 251 and
+254 for codeword 2. The CRC bytes are inside the codewords. This matches
+reedsolo with ``nsym=2``, ``fcr=0``, ``generator=2`` and ``prim=0x11d``.
+
+The decoder computes S0 = r(1) and S1 = r(alpha) per codeword. When both are
+zero the codeword is clean. When both are nonzero and L = log S1 - log S0
+(mod 255) is below the codeword length, the symbol of degree L is corrected by
+XOR with S0 (degree 0 is the last check byte). Any other pattern (one syndrome
+zero, or L at or beyond the codeword length) makes the flit uncorrectable. The
+CRC is checked after correction, so a pattern of two or more errors that the
+code miscorrects is rejected by the CRC. A flit is good when no interleave is
+uncorrectable and the CRC matches. Only good flits are used, and every field of
+a flit that is not good is ignored.
+
+6 Lanes
+=======
+
+6.1 Striping
+------------
+
+At x8 beat b of a flit carries bytes 64b to 64b+63, and lane L carries bytes
+64b+8L to 64b+8L+7 with the lowest byte in bits 7 to 0. At x4 a beat goes out
+over two cycles on lanes 0 to 3, bytes 0 to 31 of the beat first. At x2 a beat
+goes out over four cycles on lanes 0 and 1, 16 bytes a cycle. The valid pattern
+is 0xFF at x8, 0x0F at x4 and 0x03 at x2 for every cycle of a flit, and 0x00
+otherwise.
+
+A flit's cycles are contiguous, and flits follow each other with no gap while
+the transmitter has flits to send. The transmitter changes width only between
+flits, and it uses a lane only while it is enabled and the PHY reports it ready.
+
+6.2 Framing
+-----------
+
+The receiver starts a flit on the first cycle with a nonzero valid pattern
+after a cycle with pattern 0x00, or on the cycle after a flit ends while the
+pattern stays nonzero. It takes the width from the pattern of that first cycle
+and counts 4, 8 or 16 cycles. A cycle inside a flit whose pattern differs from
+the first, including 0x00, ends the flit: the partial flit is discarded and the
+``FRAME_ERR`` event counted once. A first cycle with an invalid pattern (not
+0x03, 0x0F or 0xFF) is discarded and counted, and the receiver waits for the
+next cycle with pattern 0x00.
+
+7 Link protocol
+===============
+
+7.1 Sequence numbers and window
+-------------------------------
+
+Payload flits carry sequence numbers modulo 1024, starting at 0 after each
+link-up. Control and init flits need no credit and no sequence number and are
+never replayed. The sender never has more than 64 unacknowledged payload flits:
+it sends a new flit with sequence number s only if s minus the oldest
+unacknowledged sequence number, modulo 1024, is below 64.
+
+7.2 Acknowledgement
+-------------------
+
+The ACK field is cumulative. When a good payload or control flit arrives, the
+sender treats its ACK value a as follows, where o is the oldest unacknowledged
+sequence number and n the next new one:
+
+- a in [o, n-1] (modulo 1024): flits o to a are retired.
+- a = o-1: no progress.
+- otherwise: the ACK is ignored and the ``ACK_BAD`` event counted.
+
+A flit is retired only by an ACK that covers it, never by a NAK, a timeout or a
+credit.
+
+7.3 Credits
+-----------
+
+Credits count entries of the receiver's 64-entry flit buffer. At link-up the
+sender holds 64. A new payload flit takes one, a retransmission takes none. The
+receiver returns a credit when its unpacker has consumed a flit, and every
+outgoing header carries the running count of credits returned since link-up,
+modulo 128. The sender's available credit is 64 minus (new flits sent minus
+credits returned), both modulo 128. A header whose credit count would make the
+available credit exceed 64 is ignored for credit and counted as ``ACK_BAD``.
+
+When a payload flit has waited without credit for the credit timeout, the sender
+sends the ``CREDIT_REQ`` power message, in a control flit if needed, and
+repeats it after every further credit timeout while the wait lasts. The
+receiver answers each ``CREDIT_REQ`` with a control flit within the ACK bound,
+so a lost credit report is recovered. After four ``CREDIT_REQ`` messages
+without any credit arriving, the sender retrains (section 7.7).
+
+7.4 NAK
+-------
+
+The receiver stores a good payload flit in the buffer entry given by its
+sequence number modulo 64 when the flit is within the window, that is when
+(s - ACK - 1) mod 1024 is below 64. A good payload flit with (ACK - s) mod 1024
+below 64 (already delivered) or already held is a duplicate: it is dropped, the
+``DUP`` event is counted and the ACK is reported again in a header within the
+ACK bound. Any other good payload flit is dropped and counted as
+``PROTO_DROP``.
+
+A flit is missing when a later sequence number has been seen: from a stored
+payload flit, or from the sequence field of a control flit (the last new flit
+sent), which detects the loss of the last flit of a burst. The receiver NAKs the
+oldest missing flit that has not been NAKed, or whose NAK timed out, with
+offset (missing - ACK) mod 1024 (1 to 64, 7 bits). One NAK goes out per
+header. A missing flit is NAKed again only after the NAK timeout, counted from
+the header that carried its last NAK. A NAK is sent in a control flit when no
+payload flit leaves in the next flit time.
+
+The sender retransmits a flit once per NAK received for it, ahead of new flits,
+oldest first. A NAK for a flit already waiting for retransmission merges with
+it. A NAK for a sequence number that is not unacknowledged is ignored.
+
+7.5 Replay timeout
+------------------
+
+A replay timer runs while unacknowledged flits exist. It restarts when the
+oldest unacknowledged flit changes, when it is retransmitted, and when a new
+flit is sent with none outstanding. When it expires, the oldest unacknowledged
+flit is retransmitted.
+
+7.6 Replay count
+----------------
+
+Every retransmission of a flit counts against it, whether caused by a NAK or
+the replay timeout. When one flit would need a fifth retransmission, the end
+retrains instead (section 7.7).
+
+7.7 Retrain
+-----------
+
+An end that retrains sends the ``RETRAIN`` power message, then stops starting
+flits, waits until its transmitter is idle, passes its transmit direction
+through electrical idle (request, acknowledge, release, acknowledge dropped) so
+that the PHY re-locks, retransmits every unacknowledged flit in sequence order
+and restarts every replay count. An end that receives ``RETRAIN`` while up and
+not already retraining retrains its own transmitter in the same way without
+sending ``RETRAIN``. Each retrain counts the ``RETRAIN`` event and raises the
+``RETRAIN`` interrupt. A lost ``RETRAIN`` message is covered by the peer's own
+replay counts. Payload received during a retrain is processed normally.
+
+7.8 Flit selection
+------------------
+
+Each flit time the transmitter starts at most one flit, chosen in this order:
+an init flit requested by the link state machine, a retransmission, a new
+payload flit (with credit and window space), a standalone control flit. No flit
+starts while the link state machine holds the transmitter (electrical idle,
+retrain, standby entry). The link-control fields (ACK, NAK offset, credit,
+power message) are filled when a payload or control flit's header is built, so
+a retransmission carries current values and its CRC and check bytes are
+recomputed.
+
+7.9 Standalone control flits
+----------------------------
+
+A control flit is requested when a NAK, a power message or a ``CREDIT_REQ``
+answer is waiting, when ACK or credit progress has gone unreported for the ACK
+bound in cycles, or when the number of payload flits received since the last
+report reaches the ACK bound in flits. Progress means a change of the ACK or
+credit count since the last header sent, or a duplicate received. With the
+default bounds a one-way stream runs at full rate without a window or credit
+stall.
+
+8 Link states and power
+=======================
+
+8.1 States
+----------
+
+The link state machine has the states below. The state is readable in the
+``STATUS`` register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 15 73
+
+   * - Code
+     - State
+     - Meaning
+   * - 0
+     - QUIET
+     - After this end's reset: send init flits with seen clear, ignore every
+       received flit for the quiet time
+   * - 1
+     - INIT
+     - Send init flits, wait for an init flit with seen set
+   * - 2
+     - UP
+     - Traffic, width changes
+   * - 3
+     - RETRAIN
+     - Transmit direction passing through electrical idle
+   * - 4
+     - STANDBY
+     - Electrical idle, no unit clock running
+   * - 5
+     - WAKE
+     - Leaving electrical idle
+
+8.2 Bring-up
+------------
+
+After reset the end releases electrical idle, enables lanes 0 and 1 and enters
+QUIET. It sends an init flit every init period, always at x2 on lanes 0 and 1.
+During QUIET it ignores every received flit, so that flits of a session from
+before the reset drain before anything can bring the end up. The quiet time
+must exceed the worst-case round trip (default 512 cycles).
+
+An init flit carries a seen bit, set once an init flit from the peer has
+arrived (outside QUIET), and an up bit, set once the sender is up. In INIT, an
+end goes up when it receives an init flit with the seen bit set. An end that is
+up answers an init flit that has the seen bit set and the up bit clear with one
+init flit of its own, and never answers one with the up bit set. At link-up the
+sequence numbers, ACK (1023), NAK state and credits (64) start fresh, the
+``LINK_UP`` event and interrupt are raised, and the width in the ``CTRL``
+register is negotiated (x8 after reset). Payload and control flits received
+while not up are ignored. No init flit is sent once both ends are up.
+
+8.3 Peer reset and restart
+--------------------------
+
+An init flit without the seen bit that arrives while the end is up (or
+retraining) means that the peer was reset. The end then restarts: the replay
+buffer, the receive flit buffer, the NAK state and the credits are discarded,
+the transmitter returns to x2 and lanes 0 and 1, a message in progress at the
+receive port is ended by an abort beat (section 3.3), the ``PEER_RESET`` event
+is counted, the interrupt raised, and the end enters INIT with the seen bit
+set. Messages waiting in the packer are kept and sent after the next link-up.
+Across a restart, delivery is at most once.
+
+8.4 Width negotiation
+---------------------
+
+Each end's transmit width is set by negotiation, and its receiver follows the
+valid pattern of each flit, so a lost power message cannot misframe the
+receiver.
+
+The initiator starts a change after link-up and on every write of
+``CTRL.TARGET_WIDTH`` whose value differs from the width in force or from a
+request outstanding. It first enables any new lanes and waits until the PHY
+reports every lane of the new width ready, then sends ``REQ_Wn``. The
+responder enables any new lanes, waits for their ready, answers ``ACK_Wn`` and
+switches its transmitter at the next flit boundary after the flit carrying the
+acknowledge. The initiator switches its transmitter at the next flit boundary
+after receiving ``ACK_Wn``. Traffic keeps flowing at the old width meanwhile.
+
+A request that goes unanswered within the width timeout is repeated. A request
+for the width already in force is acknowledged again. When both ends request
+different widths at once, the narrower wins: an end that receives a request
+narrower than its own outstanding one drops its own and answers; an end that
+receives a request wider than its own outstanding one ignores it. Two requests
+for the same width are both acknowledged. A lane is disabled once neither
+direction uses it: the transmit width in force, the width of the last flit
+received, and a request in progress keep their lanes enabled, and lanes 0 and
+1 are always enabled while the end is awake. A change requested during a
+retrain waits until the retrain ends. A change requested in standby takes effect
+after the next wake. A replay in progress does not delay a width change. Each
+completed change of the transmit width counts the ``WIDTH_CHANGE`` event and
+raises the interrupt.
+
+8.5 Standby and wake
+--------------------
+
+An end enters standby when, for the idle count, it has been up with no message
+at its transmit input or in the packer, an empty replay buffer, an empty
+receive flit buffer with nothing waiting at the receive port, no unreported
+ACK, credit, NAK or power message, no width change in progress and no received
+flit, and ``CTRL.STANDBY_EN`` is set. It then requests electrical idle within
+32 cycles of the count expiring. No flit announces standby. Credits and
+sequence state are kept across standby.
+
+An end wakes on a beat at its transmit input, on a nonzero receive valid
+pattern, and on an APB access. It releases electrical idle and sends nothing
+until the PHY drops the acknowledge. The PHY drops the acknowledge only when the
+lanes can carry a flit to the peer's receiver, so its wake time is end to end.
+The PHY parks a receiver only while the peer's transmitter is in electrical
+idle, so an awake end never transmits into a parked receiver. The first message
+after a wake reaches the peer's receive port within 64 cycles plus the PHY's
+wake time.
+
+8.6 Clock gating
+----------------
+
+Every unit except the power and width manager runs on its own clock gate. A
+unit's enable is raised in the cycle its upstream valid rises, so it is clocked
+in the cycle the work arrives, and it falls when the unit has nothing in flight.
+The testbench reads the ten enables at ``u_pwr_mgr.unit_en_o``. The RAMs are
+accessed only with their chip enables.
+
+9 Timers
+========
+
+Every timer counts cycles of ``clk_i`` and is set in a register of section 11.
+A value of 0 is treated as 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 12 12 51
+
+   * - Timer
+     - Default
+     - Range
+     - Use
+   * - Coalescing hold H
+     - 40
+     - 0 to 65535
+     - Section 10.1
+   * - ACK bound, cycles
+     - 32
+     - 1 to 65535
+     - Section 7.9
+   * - ACK bound, flits
+     - 8
+     - 1 to 255
+     - Section 7.9
+   * - Replay timeout
+     - 512
+     - 1 to 65535
+     - Section 7.5
+   * - NAK timeout
+     - 256
+     - 1 to 65535
+     - Section 7.4
+   * - Idle count
+     - 256
+     - 1 to 65535
+     - Section 8.5
+   * - Init period
+     - 128
+     - 1 to 65535
+     - Section 8.2
+   * - Width timeout
+     - 512
+     - 1 to 65535
+     - Section 8.4
+   * - Credit timeout
+     - 512
+     - 1 to 65535
+     - Section 7.3
+   * - Quiet time
+     - 512
+     - 1 to 65535
+     - Section 8.2
+
+10 Packing and latency
+======================
+
+10.1 Flit closing
+-----------------
+
+A message is committed to a flit only after its last slot has been checked. The
+packer closes a flit when its 15 slots are full, or when no further committed
+message data is waiting. Under load it coalesces: if a payload flit left the
+packer within the last H cycles, a partial flit waits until it is full or H
+cycles old. When the partial flit starts with the tail of a message whose head
+left in the previous flit, that departure is not counted, so the tail of a
+message follows its head at once. An idle link closes a partial flit at once.
+
+10.2 Latency
+------------
+
+On a clean x8 link, a message goes from the acceptance of the beat holding its
+last slot at ``s_axis`` to the presentation of the beat holding that slot at the
+peer's ``m_axis`` in at most 24 cycles, excluding the channel delay. The worst
+case is a message that spans two flits.
+
+11 Registers
+============
+
+11.1 Access
+-----------
+
+Registers are 32 bits at word addresses. Every access completes in one access
+phase with ``pready_o`` high. ``pstrb_i`` selects the bytes written. A read or
+write of an unmapped address, and a write to a read-only register, completes
+with ``pslverr_o`` set and changes nothing. Reserved bits read as 0 and ignore
+writes. A counter written in the cycle it increments takes the written value
+plus that cycle's increment, so no event is lost. Counters wrap at 2^32.
+
+11.2 Map
+--------
+
+The registers are listed below. Reset values are hexadecimal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 504C4C01
+     - Block identifier and version
+   * - 0x004
+     - CTRL
+     - RW
+     - 00000102
+     - [1:0] TARGET_WIDTH (0 x2, 1 x4, 2 x8; a write of 3 is ignored),
+       [8] STANDBY_EN
+   * - 0x008
+     - STATUS
+     - RO
+     - 
+     - [2:0] LINK_STATE, [5:4] TX_WIDTH, [7:6] RX_WIDTH, [15:8] LANE_EN,
+       [23:16] LANE_READY, [24] EIDLE_REQ, [25] EIDLE_ACK, [26] WIDTH_BUSY,
+       [27] REPLAY_EMPTY, [28] RXBUF_EMPTY
+   * - 0x00C
+     - IRQ_STATUS
+     - W1C
+     - 00000000
+     - One bit per source of section 11.3
+   * - 0x010
+     - IRQ_ENABLE
+     - RW
+     - 00000000
+     - One bit per source of section 11.3
+   * - 0x014
+     - HOLD
+     - RW
+     - 00000028
+     - [15:0] coalescing hold H
+   * - 0x018
+     - ACK_BOUND
+     - RW
+     - 00080020
+     - [15:0] cycles, [23:16] flits
+   * - 0x01C
+     - REPLAY_TIMEOUT
+     - RW
+     - 00000200
+     - [15:0]
+   * - 0x020
+     - NAK_TIMEOUT
+     - RW
+     - 00000100
+     - [15:0]
+   * - 0x024
+     - IDLE_COUNT
+     - RW
+     - 00000100
+     - [15:0]
+   * - 0x028
+     - INIT_PERIOD
+     - RW
+     - 00000080
+     - [15:0]
+   * - 0x02C
+     - WIDTH_TIMEOUT
+     - RW
+     - 00000200
+     - [15:0]
+   * - 0x030
+     - CREDIT_TIMEOUT
+     - RW
+     - 00000200
+     - [15:0]
+   * - 0x034
+     - QUIET
+     - RW
+     - 00000200
+     - [15:0]
+   * - 0x100 to 0x15C
+     - Counters
+     - RW
+     - 00000000
+     - Section 11.4
+
+11.3 Interrupts
+---------------
+
+A source sets its ``IRQ_STATUS`` bit on its event. ``irq_o`` is high while any
+bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. Writing 1 to a status bit
+clears it, and an event in the same cycle as the clearing write leaves the bit
+set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bit
+     - Source
+     - Event
+   * - 0
+     - LINK_UP
+     - The link went up
+   * - 1
+     - PEER_RESET
+     - Restart on an init flit from a reset peer
+   * - 2
+     - RETRAIN
+     - A retrain started
+   * - 3
+     - MALFORMED
+     - A malformed message was dropped at the transmit port
+   * - 4
+     - PROTO_ERR
+     - ``PROTO_DROP`` or ``ACK_BAD``
+   * - 5
+     - WIDTH_CHANGE
+     - The transmit width changed
+   * - 6
+     - FRAME_ERR
+     - A partial flit was discarded
+
+11.4 Counters
+-------------
+
+Counter k is at offset 0x100 + 4k and counts the event below, once per cycle in
+which the event occurs (``FEC_CORR`` counts per flit, not per symbol).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - k
+     - Counter
+     - Event
+   * - 0
+     - FEC_CORR0
+     - A flit with one symbol corrected in codeword 0
+   * - 1
+     - FEC_CORR1
+     - The same for codeword 1
+   * - 2
+     - FEC_CORR2
+     - The same for codeword 2
+   * - 3
+     - FEC_UNCORR
+     - A flit with an uncorrectable codeword, discarded
+   * - 4
+     - CRC_FAIL
+     - A correctable flit whose CRC failed after correction, discarded
+   * - 5
+     - FRAME_ERR
+     - A partial flit discarded by the receive framing
+   * - 6
+     - DUP
+     - A duplicate payload flit dropped
+   * - 7
+     - PROTO_DROP
+     - A good flit outside the window, or of reserved type, dropped
+   * - 8
+     - ACK_BAD
+     - An ACK or credit count outside the valid range ignored
+   * - 9
+     - MALFORMED
+     - A malformed transmit message dropped
+   * - 10
+     - FIRST_MISMATCH
+     - A first-message offset that disagrees with the parse
+   * - 11
+     - TX_PAYLOAD
+     - A payload flit sent, retransmissions included
+   * - 12
+     - TX_CONTROL
+     - A control flit sent
+   * - 13
+     - TX_INIT
+     - An init flit sent
+   * - 14
+     - TX_REPLAY
+     - A payload flit retransmitted
+   * - 15
+     - RX_PAYLOAD
+     - A good payload flit received
+   * - 16
+     - RX_CONTROL
+     - A good control flit received
+   * - 17
+     - RX_INIT
+     - A good init flit received
+   * - 18
+     - REPLAY_TIMEOUT
+     - The replay timer expired
+   * - 19
+     - RETRAIN
+     - A retrain started
+   * - 20
+     - PEER_RESET
+     - A restart on a peer reset
+   * - 21
+     - WIDTH_CHANGE
+     - The transmit width changed
+   * - 22
+     - CREDIT_REQ
+     - A ``CREDIT_REQ`` message sent
+   * - 23
+     - LINK_UP
+     - The link went up
+
+12 Error handling
+=================
+
+Each error is handled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Error
+     - Action
+   * - One bad symbol in a codeword
+     - Corrected, ``FEC_CORRi`` counted
+   * - Uncorrectable codeword
+     - Flit discarded, ``FEC_UNCORR`` counted, recovered by NAK or replay
+       timeout
+   * - CRC failure after correction, including a miscorrection
+     - Flit discarded, ``CRC_FAIL`` counted, recovered as above
+   * - Duplicate payload flit
+     - Dropped, ``DUP`` counted, ACK reported again
+   * - Good flit outside the window
+     - Dropped, ``PROTO_DROP`` counted, interrupt
+   * - ACK or credit count outside its range
+     - Ignored, ``ACK_BAD`` counted, interrupt
+   * - Malformed transmit message
+     - Dropped whole up to the next start mark, counted, interrupt
+   * - First-message offset that disagrees with the parse
+     - Counted; the message in progress is ended by an abort beat and parsing
+       resumes at the offset
+   * - Invalid valid pattern, or a pattern change inside a flit
+     - Partial flit discarded, counted, interrupt
+   * - Fifth replay of one flit, or four unanswered credit requests
+     - Retrain, counted, interrupt
+   * - Init flit from a reset peer
+     - Restart, counted, interrupt
+   * - APB access to an unmapped address, or write to a read-only register
+     - ``PSLVERR``
+
+13 Reset of one end
+===================
+
+A reset of this end clears every register, counter and buffer. While
+``rst_ni`` is low no port accepts a transfer (section 2). After release the end
+enters QUIET (section 8.2), and an APB access in the first cycle after release
+completes normally. Messages not yet acknowledged by the peer, and messages in
+the receive buffer, are lost.
+
+The peer, if up, sees an init flit with the seen bit clear and restarts
+(section 8.3): it ends a partly delivered message with an abort beat, discards
+its buffers and comes up again with this end. Every message it delivers after
+the restart was accepted by this end's transmit port after this end's reset,
+and nothing is delivered twice.
+
+14 Requests that meet
+=====================
+
+The outcomes below hold wherever two requests meet on one resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - A NAK and a new payload flit in one flit time
+     - The retransmission goes first, the new flit in the next flit time
+   * - An ACK that retires a flit waiting for, or in, retransmission
+     - A waiting retransmission is cancelled. One already started completes
+       and the receiver drops it as a duplicate.
+   * - A NAK for the flit whose header carried the ACK
+     - ACK first, then NAK, from the same header. A NAK offset is relative to
+       the ACK of its own header.
+   * - Replay timeout and NAK for the same flit
+     - Each causes a retransmission and each counts against the flit
+   * - A width request during a retrain
+     - Held until the retrain ends, then sent
+   * - A width request in standby
+     - Held until the next wake
+   * - Two width requests crossing
+     - The narrower wins (section 8.4)
+   * - A width change or standby entry while a replay is outstanding
+     - The width change proceeds; standby waits for an empty replay buffer
+   * - An APB write to a counter in the cycle it increments
+     - The counter takes the written value plus one
+   * - A write of 1 to an ``IRQ_STATUS`` bit in the cycle its source fires
+     - The bit stays set
+   * - Received retrain message during this end's own retrain
+     - Ignored
+   * - Peer-reset init flit during a retrain or width change
+     - Restart; the retrain or width change is abandoned

@@ -1,0 +1,152 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : Build and run the Verilator test benches
+# =============================================================================
+"""Builds each test bench folder with Verilator and runs every line of its
+tests.txt. A run passes when it prints 'PASS <name>' and exits 0. Runs listed
+in dv/known_failures.txt are reported but do not fail the suite."""
+
+import argparse
+import concurrent.futures as futures
+import os
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+VERILATOR_FLAGS = [
+    "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Irtl", "-Idv/tb", "-CFLAGS", "-O1", "--output-split", "20000",
+]
+
+
+def read_known():
+    known = {}
+    path = ROOT / "dv" / "known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def read_tests(bench, tags):
+    runs = []
+    for line in (bench / "tests.txt").read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        words = line.split()
+        tag = None
+        if words[0].startswith("@"):
+            tag = words.pop(0)[1:]
+        if tag and tag not in tags:
+            continue
+        runs.append((words[0], words[1:]))
+    return runs
+
+
+def build(bench, build_dir, jobs):
+    top = "tb_" + bench.name
+    if not (bench / f"{top}.sv").exists():
+        tops = sorted(p.stem for p in bench.glob("tb_*.sv"))
+        top = tops[0]
+    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "--top-module", top,
+           "-f", str(bench / "tb.f"), "-Mdir", str(build_dir), "-o", "sim"]
+    log = build_dir.parent / f"{bench.name}.build.log"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(log, "w") as handle:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    return result.returncode == 0, log
+
+
+def run(bench, build_dir, name, args, timeout):
+    log = build_dir.parent / f"{bench.name}.{name}.log"
+    cmd = [str(build_dir / "sim"), "+verilator+rand+reset+2", "+verilator+seed+1", *args]
+    start = time.time()
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+        text = log.read_text(errors="replace")
+        passed = result.returncode == 0 and re.search(rf"^PASS {re.escape(name)}\b", text, re.M)
+        failed = re.search(r"^FAIL|%Error|Assertion failed|assertion .* failed", text, re.M)
+        ok = bool(passed) and not failed
+        reason = "" if ok else (failed.group(0) if failed else f"exit {result.returncode}, no PASS line")
+    except subprocess.TimeoutExpired:
+        text = log.read_text(errors="replace") if log.exists() else ""
+        ok, reason = False, f"wall-clock limit of {timeout} s"
+    measures = [l for l in text.splitlines() if l.startswith("MEASURE")]
+    return ok, reason, measures, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("benches", nargs="*", help="bench folders, default: all")
+    parser.add_argument("--tags", default="", help="comma-separated extra tags to run")
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    tags = set(t for t in args.tags.split(",") if t)
+    benches = [ROOT / b for b in args.benches] if args.benches else (
+        sorted((ROOT / "dv" / "unit").glob("*/tests.txt")) + sorted((ROOT / "dv").glob("*/tests.txt")))
+    benches = [b.parent if b.name == "tests.txt" else b for b in benches]
+    known = read_known()
+    jobs = max(1, (os.cpu_count() or 2))
+    build_root = ROOT / args.build
+
+    passed = failed = expected = 0
+    unexpected_pass = []
+    with futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
+        builds = {b: pool.submit(build, b, build_root / b.name / "obj", 2) for b in benches}
+        for bench in benches:
+            ok, log = builds[bench].result()
+            rel = bench.relative_to(ROOT / "dv")
+            runs = read_tests(bench, tags)
+            if not ok:
+                for name, _ in runs:
+                    key = f"{rel}/{name}"
+                    if key in known:
+                        expected += 1
+                        print(f"XFAIL {key}: build failed ({known[key]})")
+                    else:
+                        failed += 1
+                        print(f"FAIL  {key}: build failed, see {log.relative_to(ROOT)}")
+                continue
+            jobs_run = {pool.submit(run, bench, build_root / bench.name / "obj", n, a, args.timeout): n
+                        for n, a in runs}
+            for job in futures.as_completed(jobs_run):
+                name = jobs_run[job]
+                ok, reason, measures, seconds, log = job.result()
+                key = f"{rel}/{name}"
+                for line in measures:
+                    print(f"      {line}")
+                if ok and key in known:
+                    unexpected_pass.append(key)
+                    passed += 1
+                    print(f"PASS  {key} ({seconds:.0f} s, listed as known failure)")
+                elif ok:
+                    passed += 1
+                    print(f"PASS  {key} ({seconds:.0f} s)")
+                elif key in known:
+                    expected += 1
+                    print(f"XFAIL {key}: {reason} ({known[key]})")
+                else:
+                    failed += 1
+                    print(f"FAIL  {key}: {reason}, see {log.relative_to(ROOT)}")
+
+    print(f"known failures: {expected}")
+    if unexpected_pass:
+        print("listed as known failures but passed: " + " ".join(unexpected_pass))
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,2 @@
+model:
+	@echo "model: no model yet" && false

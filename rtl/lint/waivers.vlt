@@ -1,0 +1,11 @@
+// =============================================================================
+// waivers.vlt : Verilator lint waivers, each with its reason
+// =============================================================================
+
+`verilator_config
+
+// The clock gate's enable latch is the intended latch of the design
+lint_off -rule LATCH -file "*rtl/pyl_clk_gate.sv"
+
+// The package holds every shared constant and not every build uses each one
+lint_off -rule UNUSEDPARAM -file "*rtl/pyl_pkg.sv"

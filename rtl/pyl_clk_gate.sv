@@ -1,0 +1,32 @@
+// =============================================================================
+// pyl_clk_gate.sv : Latch-based clock gate wrapper
+// =============================================================================
+
+module pyl_clk_gate (
+  input  logic clk_i,
+  input  logic en_i,
+  input  logic test_en_i,
+  output logic gclk_o
+);
+
+`ifdef PYL_ASAP7_CELLS
+  ICGx1_ASAP7_75t_R u_icg (
+    .CLK (clk_i),
+    .ENA (en_i),
+    .SE  (test_en_i),
+    .GCLK(gclk_o)
+  );
+`else
+  logic en_latch;
+
+  // Enable latch, transparent while the clock is low
+  always_latch begin
+    if (!clk_i) begin
+      en_latch = en_i | test_en_i;
+    end
+  end
+
+  assign gclk_o = clk_i & en_latch;
+`endif
+
+endmodule
