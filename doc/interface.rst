@@ -371,10 +371,14 @@ The receiver starts a flit on the first cycle with a nonzero valid pattern
 after a cycle with pattern 0x00, or on the cycle after a flit ends while the
 pattern stays nonzero. It takes the width from the pattern of that first cycle
 and counts 4, 8 or 16 cycles. A cycle inside a flit whose pattern differs from
-the first, including 0x00, ends the flit: the partial flit is discarded and the
-``FRAME_ERR`` event counted once. A first cycle with an invalid pattern (not
+the first, including 0x00, ends the flit: that cycle and the partial flit are
+discarded, the ``FRAME_ERR`` event is counted once, and the next cycle with a
+nonzero pattern starts a new flit. A first cycle with an invalid pattern (not
 0x03, 0x0F or 0xFF) is discarded and counted, and the receiver waits for the
-next cycle with pattern 0x00.
+next cycle with pattern 0x00. A lane that stays broken therefore counts two
+events per flit time or more. Flit alignment lost under back-to-back traffic is
+regained at the next cycle with pattern 0x00, which a retrain guarantees
+(section 7.7).
 
 7 Link protocol
 ===============

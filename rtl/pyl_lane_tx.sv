@@ -1,0 +1,151 @@
+// =============================================================================
+// pyl_lane_tx.sv : Transmit beat striping over the PHY lanes
+// =============================================================================
+
+module pyl_lane_tx
+  import pyl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Width and lane state from the manager
+    input width_e     width_i,
+    input lane_mask_t lane_en_i,
+    input lane_mask_t lane_ready_i,
+
+    // Beats from the encoder
+    input  logic     beat_valid_i,
+    output logic     beat_ready_o,
+    input  tx_beat_t beat_i,
+
+    // PHY transmit
+    output logic       [LANES-1:0][LANE_W-1:0] phy_tx_data_o,
+    output lane_mask_t                         phy_tx_valid_o,
+
+    output width_e width_o,
+    output logic   idle_o,
+    output logic   busy_o
+);
+
+  `include "pyl_assert.svh"
+
+  localparam int unsigned CHUNK_W = BEAT_W / 4;
+
+  typedef logic [CHUNK_W-1:0] chunk_t;
+
+  // ===========================================================================
+  // Flit start and beat acceptance
+  // ===========================================================================
+  logic in_flit_d, in_flit_q;
+  width_e width_d, width_q;
+  logic [1:0] pending_d, pending_q;
+  logic [1:0] slice_d, slice_q;
+  beat_data_t held_d, held_q;
+  logic [LANES-1:0][LANE_W-1:0] lanes_d, lanes_q;
+  lane_mask_t valid_d, valid_q;
+
+  logic   lanes_up;
+  logic   accept;
+  width_e beat_width;
+
+  // Every lane of the requested width enabled and ready
+  assign lanes_up     = ((width_lanes(width_i) & ~(lane_en_i & lane_ready_i)) == '0);
+  assign beat_ready_o = rst_ni && (pending_q == '0) && (in_flit_q || lanes_up);
+  assign accept       = beat_valid_i && beat_ready_o;
+  assign beat_width   = in_flit_q ? width_q : width_i;
+
+  // ===========================================================================
+  // Lane striping
+  // ===========================================================================
+  // Slice s of a beat: x8 the whole beat, x4 bytes 32s to 32s+31 on lanes 0
+  // to 3, x2 bytes 16s to 16s+15 on lanes 0 and 1
+  function automatic logic [LANES-1:0][LANE_W-1:0] stripe(beat_data_t data, width_e width,
+                                                          logic [1:0] slice);
+    chunk_t [3:0] chunks;
+    chunk_t [3:0] lanes;
+    chunks = data;
+    lanes  = '0;
+    unique case (width)
+      WIDTH_X8: lanes = chunks;
+      WIDTH_X4: begin
+        lanes[0] = chunks[{slice[0], 1'b0}];
+        lanes[1] = chunks[{slice[0], 1'b1}];
+      end
+      default:  lanes[0] = chunks[slice];
+    endcase
+    return lanes;
+  endfunction
+
+  always_comb begin
+    in_flit_d = in_flit_q;
+    width_d   = width_q;
+    pending_d = pending_q;
+    slice_d   = slice_q;
+    held_d    = held_q;
+    lanes_d   = lanes_q;
+    valid_d   = '0;
+
+    if (accept) begin
+      if (!in_flit_q) width_d = width_i;
+      in_flit_d = !beat_i.eof;
+      held_d    = beat_i.data;
+      pending_d = 2'(width_beat_cycles(beat_width) - 1);
+      slice_d   = 2'd1;
+      lanes_d   = stripe(beat_i.data, beat_width, 2'd0);
+      valid_d   = width_lanes(beat_width);
+    end else if (pending_q != '0) begin
+      pending_d = pending_q - 1'b1;
+      slice_d   = slice_q + 1'b1;
+      lanes_d   = stripe(held_q, width_q, slice_q);
+      valid_d   = width_lanes(width_q);
+    end
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flit_q <= 1'b0;
+      width_q   <= WIDTH_X2;
+      pending_q <= '0;
+      slice_q   <= '0;
+      valid_q   <= '0;
+    end else begin
+      in_flit_q <= in_flit_d;
+      width_q   <= width_d;
+      pending_q <= pending_d;
+      slice_q   <= slice_d;
+      valid_q   <= valid_d;
+    end
+  end
+
+  // Data path, qualified by valid_q and pending_q
+  always_ff @(posedge clk_i) begin
+    held_q  <= held_d;
+    lanes_q <= lanes_d;
+  end
+
+  assign phy_tx_data_o  = lanes_q;
+  assign phy_tx_valid_o = valid_q;
+  assign width_o        = width_q;
+  assign idle_o         = !in_flit_q && (pending_q == '0) && (valid_q == '0);
+  assign busy_o         = !idle_o;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  // The flit must keep the lanes busy once started, so beats 1 to 3 have to be
+  // offered as soon as the previous one has left
+  `PYL_ASSERT_HANDSHAKE(a_beat_in, beat_valid_i, beat_ready_o, beat_i)
+  `PYL_ASSERT(a_sof_between, accept |-> (beat_i.sof == !in_flit_q))
+  `PYL_ASSERT(a_no_underrun, (in_flit_q && pending_q == '0) |-> beat_valid_i)
+  `PYL_ASSERT(a_valid_pattern, phy_tx_valid_o inside {8'h00, 8'h03, 8'h0f, 8'hff})
+  `PYL_ASSERT(a_start_lanes, (accept && !in_flit_q) |-> ((width_lanes(width_i
+                             ) & ~(lane_en_i & lane_ready_i)) == '0))
+  `PYL_ASSERT_KNOWN(a_known_ctrl, {beat_ready_o, phy_tx_valid_o, width_o, idle_o, busy_o})
+  `PYL_COVER(c_back_to_back, accept && beat_i.sof && valid_q != '0)
+  `PYL_COVER(c_width_change, accept && beat_i.sof && width_i != width_q)
+  `PYL_COVER(c_lanes_wait, beat_valid_i && !in_flit_q && !lanes_up)
+
+endmodule
