@@ -23,9 +23,7 @@ module pyl_tb_apb
 
   localparam int unsigned WAIT_LIMIT = 16;
 
-  logic [APB_DATA_W-1:0] last_rdata;
-  logic                  last_error;
-  longint unsigned       accesses;
+  longint unsigned accesses;
 
   initial begin
     paddr_o    = '0;
@@ -35,8 +33,6 @@ module pyl_tb_apb
     pwdata_o   = '0;
     pstrb_o    = '0;
     pprot_o    = '0;
-    last_rdata = '0;
-    last_error = 1'b0;
     accesses   = 0;
   end
 
@@ -73,8 +69,6 @@ module pyl_tb_apb
     error = pslverr_i;
     psel_o    <= 1'b0;
     penable_o <= 1'b0;
-    last_rdata = rdata;
-    last_error = error;
     accesses++;
   endtask
 

@@ -48,7 +48,6 @@ module pyl_tb_axis_sink
   longint unsigned           beats;
   longint unsigned           slots;
   longint unsigned           messages;
-  longint unsigned           last_valid_cycle;
 
   initial begin
     ready_percent    = 100;
@@ -67,7 +66,6 @@ module pyl_tb_axis_sink
     beats            = 0;
     slots            = 0;
     messages         = 0;
-    last_valid_cycle = 0;
   end
 
   assign tready_o = ready_q;
@@ -195,7 +193,6 @@ module pyl_tb_axis_sink
       end
 
       if (tvalid_i) begin
-        last_valid_cycle = cycle_i;
         if (!waiting) present_cycle = cycle_i;
         if (ready_q) begin
           take_beat();

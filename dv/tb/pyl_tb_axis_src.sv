@@ -78,10 +78,10 @@ module pyl_tb_axis_src
   longint unsigned next_id;
   longint unsigned generated;
   longint unsigned malformed_sent;
+  bit              last_malformed;
   longint unsigned malformed_of_kind[5];
   longint unsigned accepted_beats;
   longint unsigned accepted_slots;
-  longint unsigned last_accept_cycle;
   longint unsigned tokens;
   int unsigned     next_len;
 
@@ -99,10 +99,10 @@ module pyl_tb_axis_src
     next_id           = 0;
     generated         = 0;
     malformed_sent    = 0;
+    last_malformed    = 1'b0;
     for (int k = 0; k < 5; k++) malformed_of_kind[k] = 0;
     accepted_beats    = 0;
     accepted_slots    = 0;
-    last_accept_cycle = 0;
     tokens            = 0;
     next_len          = 0;
     beat_slots        = 0;
@@ -174,7 +174,8 @@ module pyl_tb_axis_src
 
   function automatic malformed_e draw_malformed(int unsigned len);
     int unsigned kind;
-    if (malformed_percent == 0 || !chance(malformed_percent)) return MAL_NONE;
+    // A well-formed message between two malformed ones keeps each drop separate
+    if (malformed_percent == 0 || last_malformed || !chance(malformed_percent)) return MAL_NONE;
     kind = rand_range(0, 3);
     if (kind == 2 && len < 2) kind = 1;
     if (((malformed_kinds >> kind) & 1) == 0) return MAL_NONE;
@@ -229,6 +230,7 @@ module pyl_tb_axis_src
       sb_expect(DIR, record);
     end
     if (kind != MAL_NONE) malformed_sent++;
+    last_malformed = (kind != MAL_NONE);
     malformed_of_kind[kind]++;
 
     // Malformed messages sit in beats of their own
@@ -320,7 +322,6 @@ module pyl_tb_axis_src
     end
     accepted_beats++;
     accepted_slots    += beat_slots;
-    last_accept_cycle = cycle_i;
     beat_slots        = 0;
     beat_valid        = 1'b0;
   endfunction

@@ -86,11 +86,9 @@ module pyl_tb_phy_channel
   longint unsigned codeword_flits[ENDS][CODEWORDS];
   longint unsigned violations[ENDS];
   longint unsigned valid_cycles[ENDS];
-  longint unsigned last_tx_cycle[ENDS];
   longint unsigned last_payload_start[ENDS];
   longint unsigned payload_gap_max[ENDS];
   bit              payload_gap_armed[ENDS];
-  longint unsigned last_corrupt_seq[ENDS];
 
   // ===========================================================================
   // Model state
@@ -288,9 +286,7 @@ module pyl_tb_phy_channel
       safe_skips[d]      = 0;
       violations[d]      = 0;
       valid_cycles[d]    = 0;
-      last_tx_cycle[d]   = 0;
       payload_gap_max[d] = 0;
-      last_corrupt_seq[d] = 0;
       for (int t = 0; t < 4; t++) flits_of_type[d][t] = 0;
       for (int c = 0; c < CODEWORDS; c++) codeword_flits[d][c] = 0;
     end
@@ -389,10 +385,7 @@ module pyl_tb_phy_channel
     lane_mask_t  usable;
     int unsigned lanes;
     int unsigned ftype;
-    int unsigned r;
-    bit          start;
 
-    r       = 1 - d;
     data    = tx_data[d];
     pattern = tx_valid[d];
     usable  = lane_en[d] & ready_q[d];
@@ -401,7 +394,6 @@ module pyl_tb_phy_channel
     // Transmitter rules
     if (pattern != '0) begin
       valid_cycles[d]++;
-      last_tx_cycle[d] = cycle_i;
       if (eidle_req[d] || ack_q[d]) violation(d, "valid while in electrical idle");
       if ((pattern & ~usable) != '0) begin
         violation(d, $sformatf("valid %02h on lanes not enabled and ready (%02h)", pattern, usable));
@@ -415,7 +407,6 @@ module pyl_tb_phy_channel
     end
 
     // Framing
-    start = 1'b0;
     if (in_flit[d]) begin
       if (pattern != flit_pattern[d]) begin
         violation(d, $sformatf("valid pattern %02h inside a flit of %02h", pattern, flit_pattern[d]));
@@ -429,7 +420,6 @@ module pyl_tb_phy_channel
         violation(d, $sformatf("invalid valid pattern %02h", pattern));
         wait_idle[d] = 1'b1;
       end else begin
-        start              = 1'b1;
         in_flit[d]         = 1'b1;
         flit_pattern[d]    = pattern;
         flit_cycle[d]      = 0;
@@ -443,10 +433,7 @@ module pyl_tb_phy_channel
           corrupt_payload[d]--;
           flit_corrupt[d] = 1'b1;
         end
-        if (flit_corrupt[d]) begin
-          corrupted_flits[d]++;
-          if (ftype == FLIT_PAYLOAD) last_corrupt_seq[d] = {data[1][3:0], data[0][7:2]};
-        end
+        if (flit_corrupt[d]) corrupted_flits[d]++;
         if (ftype == FLIT_PAYLOAD && payload_gap_armed[d]) begin
           if (cycle_i - last_payload_start[d] > payload_gap_max[d]) begin
             payload_gap_max[d] = cycle_i - last_payload_start[d];

@@ -1,0 +1,695 @@
+// =============================================================================
+// tb_top.sv : Two link ends back to back through the channel
+// =============================================================================
+
+module tb_top;
+
+  import pyl_pkg::*;
+  import pyl_tb_scoreboard_pkg::*;
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam int unsigned END_A = 0;
+  localparam int unsigned END_B = 1;
+  localparam int unsigned AB    = 0;
+  localparam int unsigned BA    = 1;
+
+  // Register map
+  localparam logic [11:0] REG_ID             = 12'h000;
+  localparam logic [11:0] REG_CTRL           = 12'h004;
+  localparam logic [11:0] REG_STATUS         = 12'h008;
+  localparam logic [11:0] REG_IRQ_STATUS     = 12'h00C;
+  localparam logic [11:0] REG_IRQ_ENABLE     = 12'h010;
+  localparam logic [11:0] REG_HOLD           = 12'h014;
+  localparam logic [11:0] REG_ACK_BOUND      = 12'h018;
+  localparam logic [11:0] REG_REPLAY_TIMEOUT = 12'h01C;
+  localparam logic [11:0] REG_NAK_TIMEOUT    = 12'h020;
+  localparam logic [11:0] REG_IDLE_COUNT     = 12'h024;
+  localparam logic [11:0] REG_INIT_PERIOD    = 12'h028;
+  localparam logic [11:0] REG_WIDTH_TIMEOUT  = 12'h02C;
+  localparam logic [11:0] REG_CREDIT_TIMEOUT = 12'h030;
+  localparam logic [11:0] REG_QUIET          = 12'h034;
+  localparam logic [11:0] REG_COUNTERS       = 12'h100;
+  localparam logic [31:0] ID_VALUE           = 32'h504C4C01;
+  localparam logic [31:0] CTRL_RESET         = 32'h00000102;
+  localparam int unsigned CTRL_STANDBY_BIT   = 8;
+
+  // Counters
+  localparam int unsigned CNT_FEC_CORR0    = 0;
+  localparam int unsigned CNT_FEC_UNCORR   = 3;
+  localparam int unsigned CNT_CRC_FAIL     = 4;
+  localparam int unsigned CNT_FRAME_ERR    = 5;
+  localparam int unsigned CNT_PROTO_DROP   = 7;
+  localparam int unsigned CNT_ACK_BAD      = 8;
+  localparam int unsigned CNT_MALFORMED    = 9;
+  localparam int unsigned CNT_TX_INIT      = 13;
+  localparam int unsigned CNT_TX_REPLAY    = 14;
+  localparam int unsigned CNT_RETRAIN      = 19;
+  localparam int unsigned CNT_PEER_RESET   = 20;
+  localparam int unsigned CNT_WIDTH_CHANGE = 21;
+  localparam int unsigned CNT_LINK_UP      = 23;
+
+  // Interrupt sources
+  localparam int unsigned IRQ_LINK_UP   = 0;
+  localparam int unsigned IRQ_MALFORMED = 3;
+
+  // Each test line names a kind by its prefix
+  localparam int unsigned KIND_COUNT = 18;
+  localparam string KINDS[KIND_COUNT] = '{
+    "traffic", "fec_correct", "backpressure", "malformed", "latency", "latency_load", "reset",
+    "apb_regs", "no_init", "noisy", "idle_power", "width_change", "width_cross", "retrain",
+    "standby_stall", "idle_parked", "wake", "fec_exact"
+  };
+
+  // ===========================================================================
+  // Clock, reset and cycle count
+  // ===========================================================================
+  logic        clk;
+  logic        rst_a_n;
+  logic        rst_b_n;
+  logic [63:0] cycle;
+
+  initial begin
+    clk     = 1'b0;
+    rst_a_n = 1'b0;
+    rst_b_n = 1'b0;
+    cycle   = '0;
+  end
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // Nets of both ends
+  // ===========================================================================
+  logic [AXIS_DATA_W-1:0]        s_tdata[2];
+  logic [AXIS_KEEP_W-1:0]        s_tkeep[2];
+  logic [AXIS_TX_USER_W-1:0]     s_tuser[2];
+  logic                          s_tlast[2];
+  logic                          s_tvalid[2];
+  logic                          s_tready[2];
+  logic [AXIS_DATA_W-1:0]        m_tdata[2];
+  logic [AXIS_KEEP_W-1:0]        m_tkeep[2];
+  logic [AXIS_RX_USER_W-1:0]     m_tuser[2];
+  logic                          m_tlast[2];
+  logic                          m_tvalid[2];
+  logic                          m_tready[2];
+  logic [APB_ADDR_W-1:0]         paddr[2];
+  logic                          psel[2];
+  logic                          penable[2];
+  logic                          pwrite[2];
+  logic [APB_DATA_W-1:0]         pwdata[2];
+  logic [APB_STRB_W-1:0]         pstrb[2];
+  logic [2:0]                    pprot[2];
+  logic [APB_DATA_W-1:0]         prdata[2];
+  logic                          pready[2];
+  logic                          pslverr[2];
+  logic                          irq[2];
+  logic [LANES-1:0][LANE_W-1:0]  tx_data[2];
+  lane_mask_t                    tx_valid[2];
+  logic [LANES-1:0][LANE_W-1:0]  rx_data[2];
+  lane_mask_t                    rx_valid[2];
+  lane_mask_t                    lane_en[2];
+  lane_mask_t                    lane_ready[2];
+  logic                          eidle_req[2];
+  logic                          eidle_ack[2];
+  logic                          rst_n[2];
+
+  assign rst_n[END_A] = rst_a_n;
+  assign rst_n[END_B] = rst_b_n;
+
+  // ===========================================================================
+  // Link ends
+  // ===========================================================================
+  pyl_link u_a (
+    .clk_i            (clk),
+    .rst_ni           (rst_a_n),
+    .s_axis_tdata_i   (s_tdata[END_A]),
+    .s_axis_tkeep_i   (s_tkeep[END_A]),
+    .s_axis_tuser_i   (s_tuser[END_A]),
+    .s_axis_tlast_i   (s_tlast[END_A]),
+    .s_axis_tvalid_i  (s_tvalid[END_A]),
+    .s_axis_tready_o  (s_tready[END_A]),
+    .m_axis_tdata_o   (m_tdata[END_A]),
+    .m_axis_tkeep_o   (m_tkeep[END_A]),
+    .m_axis_tuser_o   (m_tuser[END_A]),
+    .m_axis_tlast_o   (m_tlast[END_A]),
+    .m_axis_tvalid_o  (m_tvalid[END_A]),
+    .m_axis_tready_i  (m_tready[END_A]),
+    .paddr_i          (paddr[END_A]),
+    .psel_i           (psel[END_A]),
+    .penable_i        (penable[END_A]),
+    .pwrite_i         (pwrite[END_A]),
+    .pwdata_i         (pwdata[END_A]),
+    .pstrb_i          (pstrb[END_A]),
+    .pprot_i          (pprot[END_A]),
+    .prdata_o         (prdata[END_A]),
+    .pready_o         (pready[END_A]),
+    .pslverr_o        (pslverr[END_A]),
+    .irq_o            (irq[END_A]),
+    .phy_tx_data_o    (tx_data[END_A]),
+    .phy_tx_valid_o   (tx_valid[END_A]),
+    .phy_rx_data_i    (rx_data[END_A]),
+    .phy_rx_valid_i   (rx_valid[END_A]),
+    .phy_lane_en_o    (lane_en[END_A]),
+    .phy_lane_ready_i (lane_ready[END_A]),
+    .phy_eidle_req_o  (eidle_req[END_A]),
+    .phy_eidle_ack_i  (eidle_ack[END_A])
+  );
+
+  pyl_link u_b (
+    .clk_i            (clk),
+    .rst_ni           (rst_b_n),
+    .s_axis_tdata_i   (s_tdata[END_B]),
+    .s_axis_tkeep_i   (s_tkeep[END_B]),
+    .s_axis_tuser_i   (s_tuser[END_B]),
+    .s_axis_tlast_i   (s_tlast[END_B]),
+    .s_axis_tvalid_i  (s_tvalid[END_B]),
+    .s_axis_tready_o  (s_tready[END_B]),
+    .m_axis_tdata_o   (m_tdata[END_B]),
+    .m_axis_tkeep_o   (m_tkeep[END_B]),
+    .m_axis_tuser_o   (m_tuser[END_B]),
+    .m_axis_tlast_o   (m_tlast[END_B]),
+    .m_axis_tvalid_o  (m_tvalid[END_B]),
+    .m_axis_tready_i  (m_tready[END_B]),
+    .paddr_i          (paddr[END_B]),
+    .psel_i           (psel[END_B]),
+    .penable_i        (penable[END_B]),
+    .pwrite_i         (pwrite[END_B]),
+    .pwdata_i         (pwdata[END_B]),
+    .pstrb_i          (pstrb[END_B]),
+    .pprot_i          (pprot[END_B]),
+    .prdata_o         (prdata[END_B]),
+    .pready_o         (pready[END_B]),
+    .pslverr_o        (pslverr[END_B]),
+    .irq_o            (irq[END_B]),
+    .phy_tx_data_o    (tx_data[END_B]),
+    .phy_tx_valid_o   (tx_valid[END_B]),
+    .phy_rx_data_i    (rx_data[END_B]),
+    .phy_rx_valid_i   (rx_valid[END_B]),
+    .phy_lane_en_o    (lane_en[END_B]),
+    .phy_lane_ready_i (lane_ready[END_B]),
+    .phy_eidle_req_o  (eidle_req[END_B]),
+    .phy_eidle_ack_i  (eidle_ack[END_B])
+  );
+
+  // ===========================================================================
+  // Bus-functional models
+  // ===========================================================================
+  pyl_tb_axis_src #(
+    .DIR(AB)
+  ) u_src_a (
+    .clk_i    (clk),
+    .rst_ni   (rst_a_n),
+    .cycle_i  (cycle),
+    .tdata_o  (s_tdata[END_A]),
+    .tkeep_o  (s_tkeep[END_A]),
+    .tuser_o  (s_tuser[END_A]),
+    .tlast_o  (s_tlast[END_A]),
+    .tvalid_o (s_tvalid[END_A]),
+    .tready_i (s_tready[END_A])
+  );
+
+  pyl_tb_axis_src #(
+    .DIR(BA)
+  ) u_src_b (
+    .clk_i    (clk),
+    .rst_ni   (rst_b_n),
+    .cycle_i  (cycle),
+    .tdata_o  (s_tdata[END_B]),
+    .tkeep_o  (s_tkeep[END_B]),
+    .tuser_o  (s_tuser[END_B]),
+    .tlast_o  (s_tlast[END_B]),
+    .tvalid_o (s_tvalid[END_B]),
+    .tready_i (s_tready[END_B])
+  );
+
+  pyl_tb_axis_sink #(
+    .DIR(BA)
+  ) u_sink_a (
+    .clk_i    (clk),
+    .rst_ni   (rst_a_n),
+    .cycle_i  (cycle),
+    .tdata_i  (m_tdata[END_A]),
+    .tkeep_i  (m_tkeep[END_A]),
+    .tuser_i  (m_tuser[END_A]),
+    .tlast_i  (m_tlast[END_A]),
+    .tvalid_i (m_tvalid[END_A]),
+    .tready_o (m_tready[END_A])
+  );
+
+  pyl_tb_axis_sink #(
+    .DIR(AB)
+  ) u_sink_b (
+    .clk_i    (clk),
+    .rst_ni   (rst_b_n),
+    .cycle_i  (cycle),
+    .tdata_i  (m_tdata[END_B]),
+    .tkeep_i  (m_tkeep[END_B]),
+    .tuser_i  (m_tuser[END_B]),
+    .tlast_i  (m_tlast[END_B]),
+    .tvalid_i (m_tvalid[END_B]),
+    .tready_o (m_tready[END_B])
+  );
+
+  pyl_tb_apb #(
+    .NAME("apb A")
+  ) u_apb_a (
+    .clk_i     (clk),
+    .paddr_o   (paddr[END_A]),
+    .psel_o    (psel[END_A]),
+    .penable_o (penable[END_A]),
+    .pwrite_o  (pwrite[END_A]),
+    .pwdata_o  (pwdata[END_A]),
+    .pstrb_o   (pstrb[END_A]),
+    .pprot_o   (pprot[END_A]),
+    .prdata_i  (prdata[END_A]),
+    .pready_i  (pready[END_A]),
+    .pslverr_i (pslverr[END_A])
+  );
+
+  pyl_tb_apb #(
+    .NAME("apb B")
+  ) u_apb_b (
+    .clk_i     (clk),
+    .paddr_o   (paddr[END_B]),
+    .psel_o    (psel[END_B]),
+    .penable_o (penable[END_B]),
+    .pwrite_o  (pwrite[END_B]),
+    .pwdata_o  (pwdata[END_B]),
+    .pstrb_o   (pstrb[END_B]),
+    .pprot_o   (pprot[END_B]),
+    .prdata_i  (prdata[END_B]),
+    .pready_i  (pready[END_B]),
+    .pslverr_i (pslverr[END_B])
+  );
+
+  pyl_tb_phy_channel u_chan (
+    .clk_i          (clk),
+    .cycle_i        (cycle),
+    .a_rst_ni       (rst_a_n),
+    .a_tx_data_i    (tx_data[END_A]),
+    .a_tx_valid_i   (tx_valid[END_A]),
+    .a_rx_data_o    (rx_data[END_A]),
+    .a_rx_valid_o   (rx_valid[END_A]),
+    .a_lane_en_i    (lane_en[END_A]),
+    .a_lane_ready_o (lane_ready[END_A]),
+    .a_eidle_req_i  (eidle_req[END_A]),
+    .a_eidle_ack_o  (eidle_ack[END_A]),
+    .b_rst_ni       (rst_b_n),
+    .b_tx_data_i    (tx_data[END_B]),
+    .b_tx_valid_i   (tx_valid[END_B]),
+    .b_rx_data_o    (rx_data[END_B]),
+    .b_rx_valid_o   (rx_valid[END_B]),
+    .b_lane_en_i    (lane_en[END_B]),
+    .b_lane_ready_o (lane_ready[END_B]),
+    .b_eidle_req_i  (eidle_req[END_B]),
+    .b_eidle_ack_o  (eidle_ack[END_B])
+  );
+
+  pyl_tb_watchdog u_watchdog (
+    .clk_i   (clk),
+    .cycle_i (cycle)
+  );
+
+  // ===========================================================================
+  // Monitors
+  // ===========================================================================
+  unit_vec_t       unit_en[2];
+  bit              power_on;
+  longint unsigned power_cycles;
+  longint unsigned power_enables;
+  longint unsigned last_activity[2];
+  bit              standby_on;
+  longint unsigned standby_entries[2];
+  longint unsigned standby_delay_max[2];
+  bit              parked_watch;
+  longint unsigned parked_breaks[2];
+  longint unsigned stall_standby[2];
+  logic            eidle_req_q[2];
+
+  assign unit_en[END_A] = u_a.u_pwr_mgr.unit_en_o;
+  assign unit_en[END_B] = u_b.u_pwr_mgr.unit_en_o;
+
+  initial begin
+    power_on      = 1'b0;
+    standby_on    = 1'b0;
+    parked_watch  = 1'b0;
+    power_cycles  = 0;
+    power_enables = 0;
+    for (int e = 0; e < 2; e++) begin
+      last_activity[e]     = 0;
+      standby_entries[e]   = 0;
+      standby_delay_max[e] = 0;
+      parked_breaks[e]     = 0;
+      stall_standby[e]     = 0;
+      eidle_req_q[e]       = 1'b1;
+    end
+  end
+
+  // Pin trace for debugging, printed on every change
+  bit         trace_phy;
+  logic [63:0] trace_last;
+  logic [63:0] trace_now;
+
+  initial trace_phy = $test$plusargs("trace_phy");
+
+  always @(posedge clk) begin
+    if (trace_phy) begin
+      trace_now = {tx_valid[END_A], rx_valid[END_A], lane_en[END_A], lane_ready[END_A],
+                   tx_valid[END_B], rx_valid[END_B], lane_en[END_B], 2'b00,
+                   eidle_req[END_A], eidle_ack[END_A], eidle_req[END_B], eidle_ack[END_B],
+                   rst_a_n, rst_b_n};
+      if (trace_now != trace_last) begin
+        $display("PHY %0d A tx %02h rx %02h en %02h rdy %02h req %0b ack %0b | B tx %02h rx %02h en %02h req %0b ack %0b",
+                 cycle, tx_valid[END_A], rx_valid[END_A], lane_en[END_A], lane_ready[END_A],
+                 eidle_req[END_A], eidle_ack[END_A], tx_valid[END_B], rx_valid[END_B],
+                 lane_en[END_B], eidle_req[END_B], eidle_ack[END_B]);
+      end
+      trace_last = trace_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    // Summed unit clock enables
+    if (power_on) begin
+      power_cycles++;
+      power_enables += $countones(unit_en[END_A]) + $countones(unit_en[END_B]);
+    end
+
+    for (int e = 0; e < 2; e++) begin
+      // Idle condition seen from the ports
+      if (tx_valid[e] != '0 || rx_valid[e] != '0 || s_tvalid[e] || m_tvalid[e] || !rst_n[e]) begin
+        last_activity[e] = cycle;
+      end
+
+      // Standby entry time
+      if (standby_on && eidle_req[e] && !eidle_req_q[e] && rst_n[e]) begin
+        standby_entries[e]++;
+        if (cycle - last_activity[e] > standby_delay_max[e]) begin
+          standby_delay_max[e] = cycle - last_activity[e];
+        end
+      end
+
+      // Parked ends stay parked
+      if (parked_watch && !eidle_req[e]) parked_breaks[e]++;
+
+      // No standby with a beat waiting at the receive port
+      if (eidle_req[e] && m_tvalid[e] && rst_n[e]) stall_standby[e]++;
+
+      eidle_req_q[e] = eidle_req[e];
+    end
+  end
+
+  // ===========================================================================
+  // Test state
+  // ===========================================================================
+  string           test_name;
+  string           kind;
+  longint unsigned seed;
+  string           failure;
+  int unsigned     param_msgs;
+  int unsigned     param_width;
+  int unsigned     param_cycles;
+  int unsigned     param_load;
+  int unsigned     param_ready;
+  int unsigned     param_wake;
+  int unsigned     param_byte_ppm;
+  int unsigned     param_flit_ppm;
+  int unsigned     param_idle;
+  int unsigned     param_replay;
+  int unsigned     param_kinds;
+  string           param_end;
+  string           param_stuck;
+
+  function automatic void fail(string reason);
+    if (failure == "") failure = reason;
+    $display("ERROR %0t cycle %0d: %s", $time, cycle, reason);
+  endfunction
+
+  function automatic void measure(string name, real value, string target);
+    $display("MEASURE %s %0.4f %s", name, value, target);
+  endfunction
+
+  function automatic width_e width_code(int unsigned lanes);
+    case (lanes)
+      8:       return WIDTH_X8;
+      4:       return WIDTH_X4;
+      default: return WIDTH_X2;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Register access per end
+  // ===========================================================================
+  task automatic apb_read(input int unsigned e, input logic [11:0] addr,
+                          output logic [31:0] data, input bit expect_error = 1'b0);
+    if (e == END_A) u_apb_a.read(addr, data, expect_error);
+    else u_apb_b.read(addr, data, expect_error);
+  endtask
+
+  task automatic apb_write(input int unsigned e, input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hf, input bit expect_error = 1'b0);
+    if (e == END_A) u_apb_a.write(addr, data, strb, expect_error);
+    else u_apb_b.write(addr, data, strb, expect_error);
+  endtask
+
+  task automatic apb_check(input int unsigned e, input logic [11:0] addr,
+                           input logic [31:0] expected);
+    if (e == END_A) u_apb_a.check(addr, expected);
+    else u_apb_b.check(addr, expected);
+  endtask
+
+  task automatic read_counter(input int unsigned e, input int unsigned k,
+                              output logic [31:0] value);
+    apb_read(e, REG_COUNTERS + 12'(4 * k), value);
+  endtask
+
+  task automatic read_status(input int unsigned e, output logic [31:0] value);
+    apb_read(e, REG_STATUS, value);
+  endtask
+
+  task automatic set_ctrl(input int unsigned e, input int unsigned lanes, input bit standby);
+    logic [31:0] value;
+    value                   = '0;
+    value[1:0]              = width_code(lanes);
+    value[CTRL_STANDBY_BIT] = standby;
+    apb_write(e, REG_CTRL, value);
+  endtask
+
+  task automatic wait_cycles(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Reset and bring-up
+  // ===========================================================================
+  // Values of the port table while the end is in reset
+  task automatic check_reset_ports(input int unsigned e);
+    if (s_tready[e]) fail($sformatf("end %0d: s_axis_tready_o high in reset", e));
+    if (m_tvalid[e]) fail($sformatf("end %0d: m_axis_tvalid_o high in reset", e));
+    if (pready[e]) fail($sformatf("end %0d: pready_o high in reset", e));
+    if (tx_valid[e] != '0) fail($sformatf("end %0d: phy_tx_valid_o nonzero in reset", e));
+    if (irq[e]) fail($sformatf("end %0d: irq_o high in reset", e));
+    if (lane_en[e] != 8'h03) fail($sformatf("end %0d: phy_lane_en_o %02h in reset", e, lane_en[e]));
+    if (!eidle_req[e]) fail($sformatf("end %0d: phy_eidle_req_o low in reset", e));
+  endtask
+
+  // Release synchronously, with a read of ID in the first cycle after release
+  task automatic release_reset(input bit end_a, input bit end_b);
+    logic [31:0] id_a;
+    logic [31:0] id_b;
+    id_a = ID_VALUE;
+    id_b = ID_VALUE;
+    @(posedge clk);
+    if (end_a) rst_a_n <= 1'b1;
+    if (end_b) rst_b_n <= 1'b1;
+    fork
+      if (end_a) u_apb_a.read(REG_ID, id_a);
+      if (end_b) u_apb_b.read(REG_ID, id_b);
+    join
+    if (id_a != ID_VALUE) fail($sformatf("end A: ID %08h in the first cycle after reset", id_a));
+    if (id_b != ID_VALUE) fail($sformatf("end B: ID %08h in the first cycle after reset", id_b));
+  endtask
+
+  task automatic reset_end(input int unsigned e, input int unsigned cycles);
+    @(posedge clk);
+    if (e == END_A) rst_a_n <= 1'b0;
+    else rst_b_n <= 1'b0;
+    wait_cycles(cycles);
+    check_reset_ports(e);
+    release_reset(e == END_A, e == END_B);
+  endtask
+
+  task automatic wait_up(input int unsigned limit);
+    logic [31:0]     status_a;
+    logic [31:0]     status_b;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      read_status(END_A, status_a);
+      read_status(END_B, status_b);
+      if (cycle - start > limit) begin
+        fail($sformatf("link not up after %0d cycles (STATUS A %08h B %08h)", limit, status_a,
+                       status_b));
+        return;
+      end
+    end while (status_a[2:0] != LINK_UP || status_b[2:0] != LINK_UP);
+  endtask
+
+  task automatic wait_width(input int unsigned lanes, input int unsigned limit);
+    logic [31:0]     status_a;
+    logic [31:0]     status_b;
+    longint unsigned start;
+    width_e          code;
+    code  = width_code(lanes);
+    start = cycle;
+    do begin
+      read_status(END_A, status_a);
+      read_status(END_B, status_b);
+      if (cycle - start > limit) begin
+        fail($sformatf("width x%0d not reached after %0d cycles (STATUS A %08h B %08h)", lanes,
+                       limit, status_a, status_b));
+        return;
+      end
+    end while (status_a[2:0] != LINK_UP || status_b[2:0] != LINK_UP ||
+               status_a[5:4] != code || status_b[5:4] != code ||
+               status_a[7:6] != code || status_b[7:6] != code ||
+               status_a[26] || status_b[26]);
+  endtask
+
+  task automatic bring_up(input int unsigned lanes, input bit standby);
+    wait_cycles(20);
+    check_reset_ports(END_A);
+    check_reset_ports(END_B);
+    release_reset(1'b1, 1'b1);
+    set_ctrl(END_A, lanes, standby);
+    set_ctrl(END_B, lanes, standby);
+    wait_up(20000);
+    wait_width(lanes, 20000);
+  endtask
+
+  // ===========================================================================
+  // Traffic helpers
+  // ===========================================================================
+  task automatic start_traffic(input int unsigned messages_a, input int unsigned messages_b);
+    if (messages_a != 0) u_src_a.start(messages_a);
+    if (messages_b != 0) u_src_b.start(messages_b);
+  endtask
+
+  task automatic wait_drained(input int unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    while (!(u_src_a.done() && u_src_b.done() && sb_pending(AB) == 0 && sb_pending(BA) == 0)) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("traffic not drained after %0d cycles (pending %0d and %0d)", limit,
+                       sb_pending(AB), sb_pending(BA)));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_parked(input int unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    while (!(eidle_req[END_A] && eidle_ack[END_A] && eidle_req[END_B] && eidle_ack[END_B])) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("ends not parked after %0d cycles", limit));
+        return;
+      end
+    end
+  endtask
+
+  // Error and framing counters that must stay at zero on a clean link
+  task automatic check_clean_counters(input int unsigned e);
+    logic [31:0] value;
+    int unsigned list[5];
+    list = '{CNT_FEC_UNCORR, CNT_CRC_FAIL, CNT_FRAME_ERR, CNT_PROTO_DROP, CNT_ACK_BAD};
+    foreach (list[i]) begin
+      read_counter(e, list[i], value);
+      if (value != 0) fail($sformatf("end %0d: counter %0d is %0d on a clean link", e, list[i], value));
+    end
+  endtask
+
+  function automatic real slots_per_cycle(int unsigned dir);
+    if (last_delivery[dir] <= first_delivery[dir]) return 0.0;
+    return real'(delivered_slots[dir]) / real'(last_delivery[dir] - first_delivery[dir]);
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  `include "tb_top_tests.svh"
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+  initial begin
+    failure = "";
+    if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("msgs=%d", param_msgs)) param_msgs = 2000;
+    if (!$value$plusargs("width=%d", param_width)) param_width = 8;
+    if (!$value$plusargs("cycles=%d", param_cycles)) param_cycles = 20000;
+    if (!$value$plusargs("load=%d", param_load)) param_load = 0;
+    if (!$value$plusargs("ready=%d", param_ready)) param_ready = 100;
+    if (!$value$plusargs("wake=%d", param_wake)) param_wake = 40;
+    if (!$value$plusargs("byte_ppm=%d", param_byte_ppm)) param_byte_ppm = 0;
+    if (!$value$plusargs("flit_ppm=%d", param_flit_ppm)) param_flit_ppm = 0;
+    if (!$value$plusargs("idle=%d", param_idle)) param_idle = DEF_IDLE_COUNT;
+    if (!$value$plusargs("replay=%d", param_replay)) param_replay = 0;
+    if (!$value$plusargs("kinds=%d", param_kinds)) param_kinds = 15;
+    if (!$value$plusargs("end=%s", param_end)) param_end = "a";
+    if (!$value$plusargs("stuck=%s", param_stuck)) param_stuck = "data";
+
+    u_src_a.seed(seed);
+    u_src_b.seed(seed);
+    u_sink_a.seed(seed);
+    u_sink_b.seed(seed);
+    u_chan.seed(seed);
+    for (int d = 0; d < 2; d++) begin
+      channel_delay[d]    = u_chan.delay[d];
+      u_chan.wake_time[d] = param_wake;
+    end
+
+    kind = "";
+    for (int i = 0; i < KIND_COUNT; i++) begin
+      if (test_name.len() >= KINDS[i].len() && KINDS[i].len() > kind.len() &&
+          test_name.substr(0, KINDS[i].len() - 1) == KINDS[i]) begin
+        kind = KINDS[i];
+      end
+    end
+
+    case (kind)
+      "traffic":       test_traffic();
+      "fec_correct":   test_fec_correct();
+      "backpressure":  test_backpressure();
+      "malformed":     test_malformed();
+      "latency":       test_latency();
+      "latency_load":  test_latency_load();
+      "reset":         test_reset();
+      "apb_regs":      test_apb_regs();
+      "no_init":       test_no_init();
+      "noisy":         test_noisy();
+      "idle_power":    test_idle_power();
+      "width_change":  test_width_change();
+      "width_cross":   test_width_cross();
+      "retrain":       test_retrain();
+      "standby_stall": test_standby_stall();
+      "idle_parked":   test_idle_parked();
+      "wake":          test_wake();
+      "fec_exact":     test_fec_exact();
+      default:         fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (failure == "" && errors != 0) failure = first_error;
+    if (failure == "") $display("PASS %s", test_name);
+    else $display("FAIL %s: %s", test_name, failure);
+    $finish;
+  end
+
+endmodule

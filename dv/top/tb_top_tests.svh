@@ -1,0 +1,668 @@
+// =============================================================================
+// tb_top_tests.svh : Top-level test sequences
+// =============================================================================
+
+// =============================================================================
+// Traffic at one width
+// =============================================================================
+task automatic test_traffic();
+  real ceiling;
+  u_watchdog.set_limit(longint'(param_msgs) * 24 + 60000);
+  bring_up(param_width, 1'b0);
+  sb_clear_stats();
+  start_traffic(param_msgs, param_msgs);
+  wait_drained(param_msgs * 20 + 20000);
+  ceiling = 15.0 * real'(param_width) / 32.0;
+  measure($sformatf("slots_per_cycle_x%0d_a_to_b", param_width), slots_per_cycle(AB),
+          $sformatf("target report, ceiling %0.4f", ceiling));
+  measure($sformatf("slots_per_cycle_x%0d_b_to_a", param_width), slots_per_cycle(BA),
+          $sformatf("target report, ceiling %0.4f", ceiling));
+  check_clean_counters(END_A);
+  check_clean_counters(END_B);
+endtask
+
+// =============================================================================
+// Byte errors within the correction limit
+// =============================================================================
+task automatic test_fec_correct();
+  logic [31:0]     value;
+  longint unsigned corrected;
+  u_watchdog.set_limit(longint'(param_msgs) * 8 + 60000);
+  bring_up(8, 1'b0);
+  u_chan.clear_stats();
+  for (int d = 0; d < 2; d++) u_chan.set_errors(d, real'(param_byte_ppm) * 1.0e-6, 0.0, 1'b1);
+  start_traffic(param_msgs, param_msgs);
+  wait_drained(param_msgs * 8 + 20000);
+  for (int d = 0; d < 2; d++) u_chan.set_errors(d, 0.0, 0.0, 1'b0);
+  wait_cycles(400);
+
+  // Corrections counted per codeword against the injected errors
+  for (int e = 0; e < 2; e++) begin
+    corrected = 0;
+    for (int c = 0; c < 3; c++) begin
+      read_counter(e, CNT_FEC_CORR0 + c, value);
+      corrected += value;
+      if (value != u_chan.codeword_flits[1-e][c]) begin
+        fail($sformatf("end %0d: FEC_CORR%0d is %0d, %0d flits carried an error there", e, c,
+                       value, u_chan.codeword_flits[1-e][c]));
+      end
+    end
+    measure($sformatf("fec_corrected_flits_end_%s", e == 0 ? "a" : "b"), real'(corrected),
+            "target >0");
+    if (corrected == 0) fail($sformatf("end %0d: no FEC correction counted", e));
+    read_counter(e, CNT_FEC_UNCORR, value);
+    if (value != 0) fail($sformatf("end %0d: FEC_UNCORR %0d", e, value));
+    read_counter(e, CNT_CRC_FAIL, value);
+    if (value != 0) fail($sformatf("end %0d: CRC_FAIL %0d", e, value));
+    read_counter(e, CNT_TX_REPLAY, value);
+    measure($sformatf("replays_end_%s", e == 0 ? "a" : "b"), real'(value), "target 0");
+    if (value != 0) fail($sformatf("end %0d: %0d retransmissions with every flit corrected", e, value));
+  end
+endtask
+
+// =============================================================================
+// Receive backpressure
+// =============================================================================
+task automatic test_backpressure();
+  u_watchdog.set_limit(longint'(param_msgs) * 40 + 60000);
+  bring_up(8, 1'b0);
+  u_sink_a.ready_percent = param_ready;
+  u_sink_b.ready_percent = param_ready;
+  u_sink_a.stall_percent = 3;
+  u_sink_b.stall_percent = 3;
+  u_sink_a.stall_max     = 300;
+  u_sink_b.stall_max     = 300;
+  u_src_a.partial_percent = 20;
+  u_src_b.partial_percent = 20;
+  start_traffic(param_msgs, param_msgs);
+  wait_drained(param_msgs * 40 + 20000);
+  check_clean_counters(END_A);
+  check_clean_counters(END_B);
+endtask
+
+// =============================================================================
+// Malformed transmit messages
+// =============================================================================
+task automatic test_malformed();
+  logic [31:0] value;
+  u_watchdog.set_limit(longint'(param_msgs) * 24 + 60000);
+  bring_up(8, 1'b0);
+  u_src_a.malformed_percent = 5;
+  u_src_b.malformed_percent = 5;
+  u_src_a.malformed_kinds   = param_kinds;
+  u_src_b.malformed_kinds   = param_kinds;
+  u_src_a.partial_percent   = 30;
+  u_src_b.partial_percent   = 30;
+  u_src_a.gap_percent       = 10;
+  u_src_b.gap_percent       = 10;
+  start_traffic(param_msgs, param_msgs);
+  wait_drained(param_msgs * 20 + 20000);
+  wait_cycles(100);
+  for (int e = 0; e < 2; e++) begin
+    longint unsigned injected;
+    injected = (e == END_A) ? u_src_a.malformed_sent : u_src_b.malformed_sent;
+    read_counter(e, CNT_MALFORMED, value);
+    measure($sformatf("malformed_dropped_end_%s", e == 0 ? "a" : "b"), real'(value),
+            $sformatf("target %0d", injected));
+    if (value != injected) begin
+      fail($sformatf("end %0d: MALFORMED %0d, %0d injected (bad TKEEP %0d, no start %0d, extra start %0d, TLAST %0d)",
+                     e, value, injected,
+                     e == END_A ? u_src_a.malformed_of_kind[1] : u_src_b.malformed_of_kind[1],
+                     e == END_A ? u_src_a.malformed_of_kind[2] : u_src_b.malformed_of_kind[2],
+                     e == END_A ? u_src_a.malformed_of_kind[3] : u_src_b.malformed_of_kind[3],
+                     e == END_A ? u_src_a.malformed_of_kind[4] : u_src_b.malformed_of_kind[4]));
+    end
+    apb_read(e, REG_IRQ_STATUS, value);
+    if (injected != 0 && !value[IRQ_MALFORMED]) fail($sformatf("end %0d: MALFORMED interrupt not set", e));
+  end
+endtask
+
+// =============================================================================
+// Clean latency, one message at a time
+// =============================================================================
+task automatic test_latency();
+  longint unsigned worst;
+  u_watchdog.set_limit(200000);
+  bring_up(8, 1'b0);
+  sb_clear_stats();
+  for (int d = 0; d < 2; d++) begin
+    for (int len = 1; len <= MSG_MAX_SLOTS; len++) begin
+      for (int prefix = 0; prefix < MSG_MAX_SLOTS; prefix++) begin
+        // A prefix message in the same beats moves the start slot
+        if (d == AB) begin
+          if (prefix != 0) u_src_a.send(prefix);
+          u_src_a.send(len);
+        end else begin
+          if (prefix != 0) u_src_b.send(prefix);
+          u_src_b.send(len);
+        end
+        wait_drained(2000);
+        wait_cycles(100);
+      end
+    end
+  end
+  worst = (latency_max[AB] > latency_max[BA]) ? latency_max[AB] : latency_max[BA];
+  measure("latency_clean_max_a_to_b", real'(latency_max[AB]), "target <=24");
+  measure("latency_clean_max_b_to_a", real'(latency_max[BA]), "target <=24");
+  measure("latency_clean_mean", real'(latency_sum[AB] + latency_sum[BA]) /
+          real'(latency_count[AB] + latency_count[BA]), "target report");
+  if (worst > 24) fail($sformatf("clean latency %0d cycles over the limit of 24", worst));
+endtask
+
+// =============================================================================
+// Latency under load
+// =============================================================================
+task automatic test_latency_load();
+  u_watchdog.set_limit(longint'(param_cycles) * 2 + 60000);
+  bring_up(8, 1'b0);
+  sb_clear_stats();
+  u_src_a.load_permille = param_load;
+  u_src_b.load_permille = param_load;
+  start_traffic(32'hffff_ffff, 32'hffff_ffff);
+  wait_cycles(param_cycles);
+  u_src_a.stop();
+  u_src_b.stop();
+  wait_drained(20000);
+  for (int d = 0; d < 2; d++) begin
+    measure($sformatf("latency_load%0d_max_%s", param_load / 10, d == AB ? "a_to_b" : "b_to_a"),
+            real'(latency_max[d]), "target report");
+    measure($sformatf("latency_load%0d_mean_%s", param_load / 10, d == AB ? "a_to_b" : "b_to_a"),
+            real'(latency_sum[d]) / real'(latency_count[d] == 0 ? 1 : latency_count[d]),
+            "target report");
+  end
+endtask
+
+// =============================================================================
+// Reset of one end in mid-traffic
+// =============================================================================
+task automatic test_reset();
+  int unsigned     e;
+  int unsigned     other;
+  logic [31:0]     value;
+  longint unsigned resumed_at[2];
+  e     = (param_end == "b") ? END_B : END_A;
+  other = 1 - e;
+  u_watchdog.set_limit(150000);
+  bring_up(param_width, 1'b0);
+  u_src_a.partial_percent = 20;
+  u_src_b.partial_percent = 20;
+  start_traffic(32'hffff_ffff, 32'hffff_ffff);
+  wait_cycles(3000);
+
+  // Reset in mid-traffic
+  sb_set_at_most_once(AB, 1'b1);
+  sb_set_at_most_once(BA, 1'b1);
+  reset_end(e, 16);
+  set_ctrl(e, param_width, 1'b0);
+  wait_up(20000);
+  wait_width(param_width, 20000);
+
+  // Everything offered from here on arrives
+  sb_set_strict_from(AB, 32'(u_src_a.next_id));
+  sb_set_strict_from(BA, 32'(u_src_b.next_id));
+  resumed_at[AB] = delivered[AB];
+  resumed_at[BA] = delivered[BA];
+  wait_cycles(4000);
+  u_src_a.stop();
+  u_src_b.stop();
+  wait_drained(30000);
+  sb_check_drained(AB);
+  sb_check_drained(BA);
+
+  for (int d = 0; d < 2; d++) begin
+    measure($sformatf("reset_lost_messages_%s", d == AB ? "a_to_b" : "b_to_a"), real'(lost[d]),
+            "target report");
+    if (delivered[d] - resumed_at[d] < 100) fail($sformatf("direction %0d: traffic did not resume", d));
+  end
+  measure("reset_abort_beats", real'(aborts[AB] + aborts[BA]), "target report");
+  read_counter(other, CNT_PEER_RESET, value);
+  if (value != 1) fail($sformatf("end %0d: PEER_RESET %0d after one peer reset", other, value));
+  read_counter(e, CNT_PEER_RESET, value);
+  if (value != 0) fail($sformatf("end %0d: PEER_RESET %0d after its own reset", e, value));
+endtask
+
+// =============================================================================
+// Register access and reset values
+// =============================================================================
+task automatic test_apb_regs();
+  logic [31:0] value;
+  logic [31:0] id_b;
+  u_watchdog.set_limit(60000);
+  wait_cycles(20);
+  check_reset_ports(END_A);
+  check_reset_ports(END_B);
+
+  // A write and a read in the first cycle after reset
+  @(posedge clk);
+  rst_a_n <= 1'b1;
+  rst_b_n <= 1'b1;
+  fork
+    u_apb_a.write(REG_HOLD, 32'h0000_1234);
+    u_apb_b.read(REG_ID, id_b);
+  join
+  if (id_b != ID_VALUE) fail($sformatf("end B: ID %08h in the first cycle after reset", id_b));
+  u_apb_a.check(REG_HOLD, 32'h0000_1234);
+
+  // Reset values
+  for (int e = 0; e < 2; e++) begin
+    apb_check(e, REG_ID, ID_VALUE);
+    apb_check(e, REG_CTRL, CTRL_RESET);
+    apb_check(e, REG_IRQ_ENABLE, 32'h0);
+    apb_check(e, REG_ACK_BOUND, 32'h0008_0020);
+    apb_check(e, REG_REPLAY_TIMEOUT, 32'h200);
+    apb_check(e, REG_NAK_TIMEOUT, 32'h100);
+    apb_check(e, REG_IDLE_COUNT, 32'h100);
+    apb_check(e, REG_INIT_PERIOD, 32'h80);
+    apb_check(e, REG_WIDTH_TIMEOUT, 32'h200);
+    apb_check(e, REG_CREDIT_TIMEOUT, 32'h200);
+    apb_check(e, REG_QUIET, 32'h200);
+  end
+  apb_check(END_B, REG_HOLD, 32'h28);
+
+  // Byte strobes and reserved bits
+  apb_write(END_A, REG_HOLD, 32'haabb_ccdd, 4'b0001);
+  apb_check(END_A, REG_HOLD, 32'h0000_12dd);
+  apb_write(END_A, REG_HOLD, 32'h0000_ee00, 4'b0010);
+  apb_check(END_A, REG_HOLD, 32'h0000_eedd);
+  apb_write(END_A, REG_HOLD, 32'hffff_0000, 4'b1100);
+  apb_check(END_A, REG_HOLD, 32'h0000_eedd);
+  apb_write(END_A, REG_HOLD, 32'h28);
+
+  // Errors
+  apb_write(END_A, REG_ID, 32'h0, 4'hf, 1'b1);
+  apb_check(END_A, REG_ID, ID_VALUE);
+  apb_write(END_A, REG_STATUS, 32'hffff_ffff, 4'hf, 1'b1);
+  apb_read(END_A, 12'h038, value, 1'b1);
+  apb_write(END_A, 12'h038, 32'h1, 4'hf, 1'b1);
+  apb_read(END_A, 12'h0fc, value, 1'b1);
+  apb_read(END_A, 12'h160, value, 1'b1);
+  apb_read(END_B, 12'hffc, value, 1'b1);
+  apb_write(END_B, 12'h800, 32'h1, 4'hf, 1'b1);
+
+  // A width code of 3 is ignored
+  apb_write(END_A, REG_CTRL, 32'h0000_0103);
+  apb_check(END_A, REG_CTRL, CTRL_RESET);
+  set_ctrl(END_A, 8, 1'b0);
+  set_ctrl(END_B, 8, 1'b0);
+  wait_up(20000);
+  wait_width(8, 20000);
+
+  // Interrupts
+  for (int e = 0; e < 2; e++) begin
+    apb_read(e, REG_IRQ_STATUS, value);
+    if (!value[IRQ_LINK_UP]) fail($sformatf("end %0d: LINK_UP interrupt not pending", e));
+    wait_cycles(2);
+    if (irq[e]) fail($sformatf("end %0d: irq_o high with no source enabled", e));
+    apb_write(e, REG_IRQ_ENABLE, 32'h1 << IRQ_LINK_UP);
+    wait_cycles(2);
+    if (!irq[e]) fail($sformatf("end %0d: irq_o low with LINK_UP pending and enabled", e));
+    apb_write(e, REG_IRQ_STATUS, 32'h1 << IRQ_LINK_UP);
+    wait_cycles(2);
+    if (irq[e]) fail($sformatf("end %0d: irq_o high after the W1C write", e));
+    apb_read(e, REG_IRQ_STATUS, value);
+    if (value[IRQ_LINK_UP]) fail($sformatf("end %0d: LINK_UP still pending after W1C", e));
+  end
+
+  // Counters
+  for (int e = 0; e < 2; e++) begin
+    read_counter(e, CNT_LINK_UP, value);
+    if (value != 1) fail($sformatf("end %0d: LINK_UP counter %0d", e, value));
+    read_counter(e, CNT_TX_INIT, value);
+    if (value == 0) fail($sformatf("end %0d: TX_INIT counter 0 after link-up", e));
+    apb_write(e, REG_COUNTERS + 12'(4 * CNT_MALFORMED), 32'hffff_fffe);
+    apb_check(e, REG_COUNTERS + 12'(4 * CNT_MALFORMED), 32'hffff_fffe);
+    apb_write(e, REG_COUNTERS + 12'(4 * CNT_MALFORMED), 32'h0);
+  end
+endtask
+
+// =============================================================================
+// No init flit once both ends are up
+// =============================================================================
+task automatic test_no_init();
+  longint unsigned at_up[2];
+  longint unsigned settled[2];
+  longint unsigned strict;
+  longint unsigned late;
+  u_watchdog.set_limit(60000);
+  wait_cycles(20);
+  release_reset(1'b1, 1'b1);
+  wait_up(20000);
+  for (int d = 0; d < 2; d++) at_up[d] = u_chan.flits_of_type[d][FLIT_INIT];
+
+  // One round trip for init flits already under way
+  wait_cycles(300);
+  for (int d = 0; d < 2; d++) settled[d] = u_chan.flits_of_type[d][FLIT_INIT];
+  wait_width(8, 20000);
+  start_traffic(500, 500);
+  wait_drained(30000);
+  wait_cycles(3000);
+  strict = 0;
+  late   = 0;
+  for (int d = 0; d < 2; d++) begin
+    strict += u_chan.flits_of_type[d][FLIT_INIT] - at_up[d];
+    late   += u_chan.flits_of_type[d][FLIT_INIT] - settled[d];
+  end
+  measure("init_flits_after_up", real'(strict), "target 0");
+  measure("init_flits_after_up_plus_300", real'(late), "target 0");
+  if (late != 0) fail($sformatf("%0d init flits sent after both ends were up", late));
+endtask
+
+// =============================================================================
+// Use case 1, noisy link
+// =============================================================================
+task automatic test_noisy();
+  logic [31:0] value;
+  real         goodput;
+  u_watchdog.set_limit(longint'(param_msgs) * 6 + 100000);
+  bring_up(8, 1'b0);
+  u_chan.clear_stats();
+  for (int d = 0; d < 2; d++) begin
+    u_chan.set_errors(d, real'(param_byte_ppm) * 1.0e-6, real'(param_flit_ppm) * 1.0e-6, 1'b0);
+  end
+  sb_clear_stats();
+  start_traffic(param_msgs, param_msgs);
+  wait_drained(param_msgs * 6 + 50000);
+  for (int d = 0; d < 2; d++) u_chan.set_errors(d, 0.0, 0.0, 1'b0);
+
+  for (int d = 0; d < 2; d++) begin
+    goodput = slots_per_cycle(d) * real'(SLOT_BYTES) / (64.0 * 240.0 / 256.0);
+    measure($sformatf("goodput_%s", d == AB ? "a_to_b" : "b_to_a"), goodput, "target >=0.97");
+    if (goodput < 0.97) fail($sformatf("direction %0d: goodput %0.4f below 0.97", d, goodput));
+    measure($sformatf("channel_corrupted_flits_%s", d == AB ? "a_to_b" : "b_to_a"),
+            real'(u_chan.corrupted_flits[d]), "target report");
+    measure($sformatf("channel_byte_errors_%s", d == AB ? "a_to_b" : "b_to_a"),
+            real'(u_chan.byte_errors[d]), "target report");
+  end
+  for (int e = 0; e < 2; e++) begin
+    read_counter(e, CNT_TX_REPLAY, value);
+    measure($sformatf("replays_end_%s", e == 0 ? "a" : "b"), real'(value), "target report");
+    read_counter(e, CNT_RETRAIN, value);
+    measure($sformatf("retrains_end_%s", e == 0 ? "a" : "b"), real'(value), "target report");
+  end
+endtask
+
+// =============================================================================
+// Use case 2, idle power
+// =============================================================================
+task automatic measure_wake(input int unsigned d, input int unsigned len,
+                            output longint unsigned latency);
+  longint unsigned start;
+  longint unsigned count;
+  start = cycle;
+  count = delivered[d];
+  if (d == AB) u_src_a.send(len);
+  else u_src_b.send(len);
+  while (delivered[d] == count) begin
+    @(posedge clk);
+    if (cycle - start > 20000) begin
+      fail($sformatf("direction %0d: message after wake not delivered", d));
+      latency = cycle - start;
+      return;
+    end
+  end
+  latency = last_delivery[d] - start;
+endtask
+
+task automatic test_idle_power();
+  real             fraction;
+  longint unsigned latency;
+  longint unsigned worst_wake;
+  longint unsigned worst_entry;
+  u_watchdog.set_limit(longint'(param_cycles) + 200000);
+  bring_up(8, 1'b1);
+  if (param_idle != DEF_IDLE_COUNT) begin
+    apb_write(END_A, REG_IDLE_COUNT, param_idle);
+    apb_write(END_B, REG_IDLE_COUNT, param_idle);
+  end
+
+  // Offered load, with no register access while it runs
+  u_src_a.load_permille = param_load;
+  u_src_b.load_permille = param_load;
+  start_traffic(32'hffff_ffff, 32'hffff_ffff);
+  wait_cycles(1000);
+  power_on = 1'b1;
+  wait_cycles(param_cycles);
+  power_on = 1'b0;
+  fraction = real'(power_enables) / (20.0 * real'(power_cycles));
+  measure($sformatf("clock_enable_fraction_load%0d", param_load / 10), fraction, "target <=0.20");
+  if (fraction > 0.20) fail($sformatf("clock enables high in %0.4f of unit-cycles", fraction));
+
+  // Standby entry once the traffic stops
+  u_src_a.stop();
+  u_src_b.stop();
+  u_src_a.load_permille = 0;
+  u_src_b.load_permille = 0;
+  standby_on = 1'b1;
+  wait_drained(20000);
+  wait_parked(param_idle * 4 + 5000);
+
+  // First message after a wake, each way
+  worst_wake = 0;
+  for (int d = 0; d < 2; d++) begin
+    wait_cycles(param_idle);
+    measure_wake(d, 4, latency);
+    if (latency > worst_wake) worst_wake = latency;
+    wait_drained(20000);
+    wait_parked(param_idle * 4 + 5000);
+  end
+  standby_on = 1'b0;
+
+  worst_entry = (standby_delay_max[END_A] > standby_delay_max[END_B]) ?
+                standby_delay_max[END_A] : standby_delay_max[END_B];
+  measure("standby_entry_after_idle", real'(worst_entry),
+          $sformatf("target <=%0d", param_idle + 32));
+  if (worst_entry > param_idle + 32) fail($sformatf("standby requested %0d cycles after the last activity", worst_entry));
+  if (standby_entries[END_A] == 0 || standby_entries[END_B] == 0) fail("an end never entered standby");
+  measure("wake_first_message", real'(worst_wake), $sformatf("target <=%0d", 64 + param_wake));
+  if (worst_wake > 64 + param_wake) fail($sformatf("first message after wake took %0d cycles", worst_wake));
+endtask
+
+// =============================================================================
+// Use case 3, width change under traffic
+// =============================================================================
+task automatic test_width_change();
+  logic [31:0]     value;
+  int unsigned     steps[2] = '{2, 8};
+  int unsigned     from;
+  longint unsigned start;
+  longint unsigned gap;
+  u_watchdog.set_limit(150000);
+  bring_up(8, 1'b0);
+  start_traffic(32'hffff_ffff, 32'hffff_ffff);
+  wait_cycles(2000);
+  from = 8;
+  foreach (steps[i]) begin
+    for (int d = 0; d < 2; d++) u_chan.arm_payload_gap(d);
+    if (param_replay != 0) begin
+      for (int d = 0; d < 2; d++) u_chan.corrupt_next_payload(d, 1);
+      wait_cycles(8);
+    end
+    start = cycle;
+    set_ctrl(END_A, steps[i], 1'b0);
+    wait_width(steps[i], 20000);
+    measure($sformatf("width_change_x%0d_to_x%0d_cycles", from, steps[i]), real'(cycle - start),
+            "target report");
+    wait_cycles(600);
+    gap = (u_chan.payload_gap_max[AB] > u_chan.payload_gap_max[BA]) ?
+          u_chan.payload_gap_max[AB] : u_chan.payload_gap_max[BA];
+    for (int d = 0; d < 2; d++) u_chan.disarm_payload_gap(d);
+    measure($sformatf("width_change_x%0d_to_x%0d_gap", from, steps[i]), real'(gap),
+            "target <=128");
+    if (gap > 128) fail($sformatf("x%0d to x%0d: %0d cycles without a payload flit", from,
+                                  steps[i], gap));
+    from = steps[i];
+  end
+  u_src_a.stop();
+  u_src_b.stop();
+  wait_drained(40000);
+  for (int e = 0; e < 2; e++) begin
+    read_counter(e, CNT_WIDTH_CHANGE, value);
+    if (value < 3) fail($sformatf("end %0d: WIDTH_CHANGE %0d after x2 to x8 and back", e, value));
+    if (param_replay != 0) begin
+      read_counter(e, CNT_TX_REPLAY, value);
+      measure($sformatf("replays_end_%s", e == 0 ? "a" : "b"), real'(value), "target >0");
+      if (value == 0) fail($sformatf("end %0d: no replay during the width change", e));
+    end
+  end
+endtask
+
+// =============================================================================
+// Width requests crossing
+// =============================================================================
+task automatic test_width_cross();
+  int unsigned a_width[2] = '{4, 8};
+  int unsigned b_width[2] = '{2, 4};
+  u_watchdog.set_limit(150000);
+  bring_up(8, 1'b0);
+  u_src_a.load_permille = 300;
+  u_src_b.load_permille = 300;
+  start_traffic(32'hffff_ffff, 32'hffff_ffff);
+  wait_cycles(1000);
+  foreach (a_width[i]) begin
+    int unsigned narrow;
+    narrow = (a_width[i] < b_width[i]) ? a_width[i] : b_width[i];
+    @(posedge clk);
+    fork
+      set_ctrl(END_A, a_width[i], 1'b0);
+      set_ctrl(END_B, b_width[i], 1'b0);
+    join
+    wait_width(narrow, 20000);
+    wait_cycles(3000);
+    wait_width(narrow, 100);
+  end
+  u_src_a.stop();
+  u_src_b.stop();
+  wait_drained(40000);
+endtask
+
+// =============================================================================
+// Retrain with a stuck lane in the direction that carries only ACKs
+// =============================================================================
+task automatic test_retrain();
+  logic [31:0]     value;
+  longint unsigned start;
+  u_watchdog.set_limit(200000);
+  bring_up(8, 1'b0);
+  u_src_a.start(param_msgs);
+  wait_cycles(1000);
+  start = cycle;
+  if (param_stuck == "valid") u_chan.set_stuck_valid(BA, 1, 64'hffff_ffff);
+  else u_chan.set_stuck_data(BA, 1, 64'h5a5a_5a5a_5a5a_5a5a, 64'hffff_ffff);
+
+  // Release once the ACK-only direction has retrained
+  do begin
+    wait_cycles(100);
+    read_counter(END_B, CNT_RETRAIN, value);
+    if (cycle - start > 60000) begin
+      fail("no retrain of the stuck direction within 60000 cycles");
+      break;
+    end
+  end while (value == 0);
+  u_chan.clear_stuck(BA);
+  measure("retrain_escalation_cycles", real'(cycle - start), "target report");
+  wait_drained(60000);
+  read_counter(END_A, CNT_RETRAIN, value);
+  if (value == 0) fail("end A never retrained");
+endtask
+
+// =============================================================================
+// Standby with the receive sink stalled
+// =============================================================================
+task automatic test_standby_stall();
+  u_watchdog.set_limit(100000);
+  bring_up(8, 1'b1);
+  u_sink_b.hold = 1'b1;
+  u_src_a.start(30);
+  wait_cycles(3 * param_idle + 1000);
+  if (!m_tvalid[END_B]) fail("end B presents no beat while its sink is stalled");
+  u_sink_b.hold = 1'b0;
+  wait_drained(20000);
+  wait_parked(param_idle * 4 + 5000);
+  u_src_a.send(5);
+  u_src_b.send(7);
+  wait_drained(20000);
+  if (stall_standby[END_A] != 0 || stall_standby[END_B] != 0) begin
+    fail("electrical idle requested with a beat waiting at the receive port");
+  end
+endtask
+
+// =============================================================================
+// Both ends parked for ten idle counts
+// =============================================================================
+task automatic test_idle_parked();
+  longint unsigned flits_before[2];
+  longint unsigned sent;
+  u_watchdog.set_limit(100000);
+  bring_up(8, 1'b1);
+  start_traffic(200, 200);
+  wait_drained(20000);
+  wait_parked(param_idle * 4 + 5000);
+  for (int d = 0; d < 2; d++) flits_before[d] = u_chan.flits[d];
+  parked_watch = 1'b1;
+  wait_cycles(10 * param_idle);
+  parked_watch = 1'b0;
+  sent = (u_chan.flits[AB] - flits_before[AB]) + (u_chan.flits[BA] - flits_before[BA]);
+  measure("parked_flits", real'(sent), "target 0");
+  measure("parked_wakes", real'(parked_breaks[END_A] + parked_breaks[END_B]), "target 0");
+  if (sent != 0) fail($sformatf("%0d flits while both ends were parked", sent));
+  if (parked_breaks[END_A] + parked_breaks[END_B] != 0) fail("an end left standby with no traffic");
+  u_src_a.send(3);
+  u_src_b.send(16);
+  wait_drained(20000);
+endtask
+
+// =============================================================================
+// Wake at one PHY wake time
+// =============================================================================
+task automatic test_wake();
+  longint unsigned latency;
+  longint unsigned worst;
+  u_watchdog.set_limit(100000);
+  bring_up(8, 1'b1);
+  start_traffic(50, 50);
+  wait_drained(20000);
+  worst = 0;
+  for (int d = 0; d < 2; d++) begin
+    for (int len = 1; len <= MSG_MAX_SLOTS; len += 15) begin
+      wait_parked(param_idle * 4 + 5000);
+      wait_cycles(100);
+      measure_wake(d, len, latency);
+      if (latency > worst) worst = latency;
+      wait_drained(20000);
+    end
+  end
+  measure($sformatf("wake_first_message_w%0d", param_wake), real'(worst),
+          $sformatf("target <=%0d", 64 + param_wake));
+  if (worst > 64 + param_wake) fail($sformatf("first message after wake took %0d cycles", worst));
+endtask
+
+// =============================================================================
+// Exact injection of two errors in one codeword
+// =============================================================================
+task automatic test_fec_exact();
+  logic [31:0]     uncorrectable;
+  logic [31:0]     crc_fail;
+  logic [31:0]     replays;
+  longint unsigned flit;
+  u_watchdog.set_limit(100000);
+  bring_up(8, 1'b0);
+  start_traffic(param_msgs, param_msgs);
+  for (int i = 0; i < 8; i++) begin
+    wait_cycles(500);
+    // Bytes 10 and 13 both belong to codeword 1
+    flit = u_chan.flits[AB] + 4;
+    u_chan.inject(AB, flit, 10, 8'h5a);
+    u_chan.inject(AB, flit, 13, 8'h81);
+  end
+  wait_drained(40000);
+  read_counter(END_B, CNT_FEC_UNCORR, uncorrectable);
+  read_counter(END_B, CNT_CRC_FAIL, crc_fail);
+  read_counter(END_A, CNT_TX_REPLAY, replays);
+  measure("fec_exact_discarded_flits", real'(uncorrectable + crc_fail), "target 8");
+  measure("fec_exact_replays", real'(replays), "target >=8");
+  if (uncorrectable + crc_fail != 8) begin
+    fail($sformatf("end B: FEC_UNCORR %0d plus CRC_FAIL %0d after 8 flits with two errors in one codeword",
+                   uncorrectable, crc_fail));
+  end
+  if (replays < 8) fail($sformatf("end A: %0d retransmissions for 8 discarded flits", replays));
+endtask
