@@ -11,4 +11,4 @@ lint_off -rule LATCH -file "*rtl/pyl_clk_gate.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/pyl_pkg.sv"
 
 // Assertions read the reset in their disable clause, which Verilator counts as a synchronous use
-lint_off -rule SYNCASYNCNET -file "*rtl/pyl_link.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/*.sv" -match "*rst_ni*"
