@@ -454,7 +454,9 @@ it. A NAK for a sequence number that is not unacknowledged is ignored.
 A replay timer runs while unacknowledged flits exist. It restarts when the
 oldest unacknowledged flit changes, when it is retransmitted, and when a new
 flit is sent with none outstanding. When it expires, the oldest unacknowledged
-flit is retransmitted.
+flit is retransmitted. A timeout that has not yet led to a retransmission is
+cancelled when the oldest flit is acknowledged or retransmitted for another
+reason.
 
 7.6 Replay count
 ----------------
@@ -470,7 +472,8 @@ An end that retrains sends the ``RETRAIN`` power message, then stops starting
 flits, waits until its transmitter is idle, passes its transmit direction
 through electrical idle (request, acknowledge, release, acknowledge dropped) so
 that the PHY re-locks, retransmits every unacknowledged flit in sequence order
-and restarts every replay count. An end that receives ``RETRAIN`` while up and
+and restarts every replay count. The retransmissions of a retrain do not count
+against their flits. An end that receives ``RETRAIN`` while up and
 not already retraining retrains its own transmitter in the same way without
 sending ``RETRAIN``. Each retrain counts the ``RETRAIN`` event and raises the
 ``RETRAIN`` interrupt. A lost ``RETRAIN`` message is covered by the peer's own
@@ -494,7 +497,8 @@ recomputed.
 A control flit is requested when a NAK, a power message or a ``CREDIT_REQ``
 answer is waiting, when ACK or credit progress has gone unreported for the ACK
 bound in cycles, or when the number of payload flits received since the last
-report reaches the ACK bound in flits. Progress means a change of the ACK or
+report reaches the ACK bound in flits while progress is unreported. Progress
+means a change of the ACK or
 credit count since the last header sent, or a duplicate received. With the
 default bounds a one-way stream runs at full rate without a window or credit
 stall.
@@ -644,11 +648,11 @@ A value of 0 is treated as 1.
      - 0 to 65535
      - Section 10.1
    * - ACK bound, cycles
-     - 32
+     - 64
      - 1 to 65535
      - Section 7.9
    * - ACK bound, flits
-     - 8
+     - 16
      - 1 to 255
      - Section 7.9
    * - Replay timeout
@@ -765,7 +769,7 @@ The registers are listed below. Reset values are hexadecimal.
    * - 0x018
      - ACK_BOUND
      - RW
-     - 00080020
+     - 00100040
      - [15:0] cycles, [23:16] flits
    * - 0x01C
      - REPLAY_TIMEOUT

@@ -272,8 +272,8 @@ package pyl_pkg;
   // ===========================================================================
   localparam width_e DEF_TARGET_WIDTH   = WIDTH_X8;
   localparam timer_t DEF_HOLD           = 16'd40;
-  localparam timer_t DEF_ACK_CYCLES     = 16'd32;
-  localparam logic [7:0] DEF_ACK_FLITS  = 8'd8;
+  localparam timer_t DEF_ACK_CYCLES     = 16'd64;
+  localparam logic [7:0] DEF_ACK_FLITS  = 8'd16;
   localparam timer_t DEF_REPLAY_TIMEOUT = 16'd512;
   localparam timer_t DEF_NAK_TIMEOUT    = 16'd256;
   localparam timer_t DEF_IDLE_COUNT     = 16'd256;

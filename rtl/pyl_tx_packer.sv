@@ -433,7 +433,8 @@ module pyl_tx_packer
   // ===========================================================================
   logic waiting_partial;
 
-  assign waiting_partial = (commit_q.slot != '0) & (write_q == commit_q);
+  // A partial flit held by the coalescing timer needs no clock until the hold drops
+  assign waiting_partial = (commit_q.slot != '0) & (write_q == commit_q) & ~hold;
 
   assign empty_o = ~beat_valid_q & ~(|closed_q) & (commit_q.slot == '0) & (write_q == commit_q);
   assign busy_o = ~run_q | beat_valid_q | (|closed_q) | waiting_partial | (event_count_q != '0);

@@ -318,6 +318,7 @@ module tb_top;
   // Monitors
   // ===========================================================================
   unit_vec_t       unit_en[2];
+  longint unsigned power_unit[UNITS];
   bit              power_on;
   longint unsigned power_cycles;
   longint unsigned power_enables;
@@ -339,6 +340,7 @@ module tb_top;
     parked_watch  = 1'b0;
     power_cycles  = 0;
     power_enables = 0;
+    foreach (power_unit[u]) power_unit[u] = 0;
     for (int e = 0; e < 2; e++) begin
       last_activity[e]     = 0;
       standby_entries[e]   = 0;
@@ -377,6 +379,9 @@ module tb_top;
     if (power_on) begin
       power_cycles++;
       power_enables += $countones(unit_en[END_A]) + $countones(unit_en[END_B]);
+      for (int u = 0; u < UNITS; u++) begin
+        power_unit[u] += longint'(unit_en[END_A][u]) + longint'(unit_en[END_B][u]);
+      end
     end
 
     for (int e = 0; e < 2; e++) begin

@@ -248,7 +248,7 @@ task automatic test_apb_regs();
     apb_check(e, REG_ID, ID_VALUE);
     apb_check(e, REG_CTRL, CTRL_RESET);
     apb_check(e, REG_IRQ_ENABLE, 32'h0);
-    apb_check(e, REG_ACK_BOUND, 32'h0008_0020);
+    apb_check(e, REG_ACK_BOUND, 32'h0010_0040);
     apb_check(e, REG_REPLAY_TIMEOUT, 32'h200);
     apb_check(e, REG_NAK_TIMEOUT, 32'h100);
     apb_check(e, REG_IDLE_COUNT, 32'h100);
@@ -425,6 +425,10 @@ task automatic test_idle_power();
   power_on = 1'b0;
   fraction = real'(power_enables) / (20.0 * real'(power_cycles));
   measure($sformatf("clock_enable_fraction_load%0d", param_load / 10), fraction, "target <=0.20");
+  for (int u = 0; u < UNITS; u++) begin
+    measure($sformatf("clock_enable_fraction_unit%0d", u),
+            real'(power_unit[u]) / (2.0 * real'(power_cycles)), "report");
+  end
   if (fraction > 0.20) fail($sformatf("clock enables high in %0.4f of unit-cycles", fraction));
 
   // Standby entry once the traffic stops

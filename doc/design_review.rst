@@ -1,0 +1,164 @@
+.. =============================================================================
+.. design_review.rst : Faults found in the plan and their fixes
+.. =============================================================================
+
+=============
+Design Review
+=============
+
+1 Method
+========
+
+The architecture plan was reviewed against the requirements before design
+work started, by reviewers with no part in the plan. They worked concrete cases
+through it (operations that meet on one state, full queues, errors and resets
+in mid-operation) and recomputed its budgets. A second review of the plan
+followed later. Each fault that held is listed below with its fix and the test
+or run that covers it. The test names are those of ``dv/top/tests.txt``
+(prefix ``top/``), ``dv/peer/tests.txt`` (prefix ``peer/``) and the unit
+benches in ``dv/unit``. Section 3 says which of them pass today.
+
+2 Findings
+==========
+
+The findings are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Init answers never stop: each up end answers the other's init flit, so
+       init flits take 4 to 16% of the link forever and standby is never
+       reached.
+     - High
+     - Init flits carry an up bit. An up end answers only init flits with
+       seen set and up clear (section 8.2 of the interface specification).
+     - ``top/no_init_after_up``, ``peer/link_up``, ``model/init.m``
+   * - 2
+     - Valid forced low between flits costs a cycle per flit: 80% of the
+       ceiling at x8.
+     - High
+     - Flits go back to back with valid held high, and the receiver counts a
+       flit's cycles from its first valid cycle (section 6).
+     - ``unit/lane``, ``top/noisy_short``
+   * - 3
+     - Standby entered with received flits undelivered: a frozen receive port
+       duplicates or withdraws a beat, and the sender waits forever for credit.
+     - High
+     - Standby also requires an empty receive buffer, nothing waiting at the
+       receive port and an empty packer (section 8.5).
+     - ``top/standby_sink_stall``
+   * - 4
+     - A standby announcement flit wakes a peer that already parked, so the
+       ends wake each other forever.
+     - High
+     - No flit announces standby. Each end parks on its own.
+     - ``top/idle_parked``
+   * - 5
+     - A 16-slot message misses the 24-cycle latency with whole-message
+       delivery through the receive RAM.
+     - High
+     - Slots are delivered as their flits are verified, the next in-order
+       flit bypasses the RAM, and a message cut by a restart ends with an
+       abort beat.
+     - ``top/latency``, ``peer/peer_reset_abort``
+   * - 6
+     - One message per AXI4-Stream beat caps uniform traffic at 3.4 slots a
+       cycle, below the 3.75 the link carries at x8.
+     - Medium
+     - Both ports carry a slot stream with per-slot start marks (section 3).
+     - ``unit/packer`` throughput check, ``top/noisy_short``
+   * - 7
+     - Eager flit closing sends one message per flit at 10% load and puts the
+       clock enables at 21 to 27%.
+     - High
+     - The packer coalesces under load with the hold H (section 10.1).
+     - ``top/idle_power``
+   * - 8
+     - A reset of one end while the link runs narrow is never recovered,
+       because the survivor cannot hear x8 init flits on disabled lanes.
+     - High
+     - Init flits always go at x2 on lanes 0 and 1, and a reset or restart
+       returns to x2 before the width is negotiated again.
+     - ``top/reset_a_x8``, ``top/reset_b_x2``
+   * - 9
+     - When only the direction carrying ACKs fails, the healthy sender retrains
+       forever and the broken direction never does.
+     - Medium
+     - A retraining end sends ``RETRAIN`` and the receiving end retrains its
+       own transmitter too (section 7.7).
+     - ``top/retrain_ack_lane``
+   * - 10
+     - The wake bound assumed the peer's parked receiver wakes at once; a slow
+       receiver loses the first flit.
+     - Medium
+     - The PHY's wake time is end to end (section 8.5).
+     - ``top/wake_times``
+   * - 11
+     - A 6-bit NAK offset cannot name ACK + 64, so with the window full that
+       flit waits a whole extra round trip.
+     - Low
+     - The NAK offset is 7 bits.
+     - ``peer/window_wrap``, ``unit/rx_tracker``
+   * - 12
+     - With "the narrower wins" the losing end kept repeating its request and
+       the link could settle wide.
+     - Low
+     - The end whose request lost drops it (section 8.4).
+     - ``top/width_cross``, ``unit/pwr_mgr``
+   * - 13
+     - A lost credit report is never repeated: with every flit acknowledged,
+       no credit and the peer in standby, both ends wait forever.
+     - High
+     - A sender that waits for credit past the credit timeout sends
+       ``CREDIT_REQ``, repeats it, and retrains after four without credit
+       (section 7.3).
+     - ``peer/credit_lost``
+   * - 14
+     - A reset end is brought up by its peer's old init answer, accepts old
+       payload, and then drops the peer's new flits as duplicates, so four
+       flits are retired without delivery.
+     - High
+     - After its own reset an end stays in QUIET for longer than a round trip,
+       ignoring every received flit (section 8.2).
+     - ``unit/pwr_mgr`` quiet case, ``model/init.m``
+   * - 15
+     - An awake end transmits into a peer receiver that the PHY parked when
+       the peer entered standby, and the flit is lost.
+     - Medium
+     - The PHY parks a receiver only while the peer's transmitter is in
+       electrical idle; the PHY model implements the rule (section 8.5).
+     - ``top/wake_times``
+   * - 16
+     - The initiator of a widening sends its request before its own new lanes
+       are ready, so the responder's wide flits are lost for up to the
+       difference of the two ready times.
+     - High
+     - The initiator waits until every new lane of its own is ready before it
+       sends the request (section 8.4).
+     - ``unit/pwr_mgr`` unequal ready times, ``top/width_change``
+   * - 17
+     - The coalescing hold keeps the tail of a two-flit message waiting for H
+       cycles, which breaks the latency bound.
+     - High
+     - The departure of the flit that carried the same message's head does
+       not count for the hold (section 10.1).
+     - ``top/latency``
+
+These budget figures were recomputed and held: the NAK round trip (about 28
+flit times at x8), the credit and replay occupancy of a lost flit (52 to 55 flit
+times, within 64), the cost of a 32-entry credit pool (about 2% of goodput), the
+48-bit header and the width-change stall while traffic continues at the old
+width.
+
+3 Status
+========
+
+The status of each covering test is kept in the known-issues list of the
+verification plan.

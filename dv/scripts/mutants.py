@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : Draw, apply and run one-line RTL faults
+# =============================================================================
+"""draw: picks lines of the unit RTL with shuf (fixed random source), picks a
+fault for each from a fixed list of operators and appends rows to the table.
+Rows already in the table are kept; a later draw only adds rows.
+
+run: applies each row to a copy of rtl/ under build/mutants, builds the row's
+bench against the copy and runs every line of its tests.txt. A row is killed
+when a run fails or its watchdog fires. A build error or a wall-clock limit is
+not a kill. Only rows of the units given on the command line are run."""
+
+import argparse
+import concurrent.futures as futures
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants.tsv"
+HEADER = "id\tunit\tfile\tline\tkind\told\tnew\tbench\n"
+
+# Unit, its files and the bench whose tests must catch its faults
+UNITS = {
+    "tx_packer":  (["rtl/pyl_tx_packer.sv"], "dv/unit/packer"),
+    "rx_unpacker": (["rtl/pyl_rx_unpacker.sv"], "dv/unit/packer"),
+    "retry":      (["rtl/pyl_retry.sv"], "dv/unit/retry"),
+    "link_ctrl":  (["rtl/pyl_link_ctrl.sv"], "dv/unit/retry"),
+    "tx_encoder": (["rtl/pyl_tx_encoder.sv"], "dv/unit/tx_encoder"),
+    "lane":       (["rtl/pyl_lane_tx.sv", "rtl/pyl_lane_rx.sv"], "dv/unit/lane"),
+    "rx_decoder": (["rtl/pyl_rx_decoder.sv"], "dv/unit/rx_decoder"),
+    "rx_tracker": (["rtl/pyl_rx_tracker.sv"], "dv/unit/rx_tracker"),
+    "pwr_mgr":    (["rtl/pyl_pwr_mgr.sv"], "dv/unit/pwr_mgr"),
+    "regs":       (["rtl/pyl_regs.sv"], "dv/unit/regs"),
+}
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=\s*[^;]*[?:])", "<"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!])>(?![>=])", ">="),
+    (r">=", ">"),
+    (r"\+ 1\b", "- 1"),
+    (r"- 1\b", "+ 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r"~(?=[\w(])", ""),
+    (r"!(?=[\w(])", ""),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|hold|stall|req|en|empty|full)\w*", re.I)
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|typedef|"
+                  r"function|endfunction|task|endtask|end\b|begin\b|else\s*$|default|assert|assume|cover|"
+                  r"\w+\s*:\s*assert|\.|\)|\(|genvar|for\b|always|assign\s+\w+\s*=\s*'0;)")
+
+
+def candidates(path):
+    lines = (ROOT / path).read_text().splitlines()
+    in_assert = False
+    result = []
+    for number, text in enumerate(lines, 1):
+        stripped = text.strip()
+        if "`PYL_" in text or "assert property" in text:
+            in_assert = not stripped.endswith(");") and "`PYL_" in text
+            continue
+        if in_assert:
+            in_assert = not stripped.endswith(");")
+            continue
+        if not stripped or SKIP.match(text):
+            continue
+        for pattern, replacement in OPERATORS:
+            if re.search(pattern, text):
+                new = re.sub(pattern, replacement, text, count=1)
+                kind = "control" if CONTROL.search(text) else "data"
+                result.append((path, number, kind, text, new))
+                break
+    return result
+
+
+def shuf(items, seed):
+    source = ROOT / "build" / "mutants" / f"random.{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 4096).encode())
+    text = "\n".join(str(i) for i in range(len(items)))
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=text, text=True,
+                         capture_output=True, check=True).stdout.split()
+    return [items[int(i)] for i in out]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for line in TABLE.read_text().splitlines()[1:]:
+        if line.strip():
+            rows.append(line.split("\t"))
+    return rows
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(r[2], r[3]) for r in rows}
+    next_id = len(rows) + 1
+    units = args.units or list(UNITS)
+    with open(TABLE, "a" if rows else "w") as table:
+        if not rows:
+            table.write(HEADER)
+        for unit in units:
+            files, bench = UNITS[unit]
+            pool = [c for f in files if (ROOT / f).exists() for c in candidates(f)]
+            pool = [c for c in pool if (c[0], str(c[1])) not in taken]
+            control = shuf([c for c in pool if c[2] == "control"], args.seed)
+            data = shuf([c for c in pool if c[2] == "data"], args.seed)
+            picks = control[: (args.per_unit + 1) // 2] + data[: args.per_unit // 2]
+            picks += [c for c in control + data if c not in picks][: args.per_unit - len(picks)]
+            for path, number, kind, old, new in picks:
+                table.write(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{old.strip()}\t"
+                            f"{new.strip()}\t{bench}\n")
+                next_id += 1
+
+
+def run_one(row, timeout):
+    ident, unit, path, number, kind, old, new, bench = row
+    work = ROOT / "build" / "mutants" / ident
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    shutil.copytree(ROOT / "dv", work / "dv", ignore=shutil.ignore_patterns("__pycache__"))
+    target = work / path
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        return ident, "gone", "line changed since the draw"
+    lines[index] = lines[index].replace(old, new, 1)
+    target.write_text("".join(lines))
+    cmd = [sys.executable, str(work / "dv" / "scripts" / "run_tests.py"), "--build",
+           f"build/mutants/{ident}/build", "--timeout", str(timeout), bench]
+    # The copy's runner resolves paths from the copy's root
+    result = subprocess.run(cmd, cwd=work, capture_output=True, text=True)
+    out = result.stdout
+    if "build failed" in out:
+        return ident, "error", "build failed"
+    if re.search(r"^FAIL .*wall-clock", out, re.M) and not re.search(r"^FAIL (?!.*wall-clock)", out, re.M):
+        return ident, "error", "wall-clock limit"
+    if result.returncode != 0:
+        return ident, "killed", next((l for l in out.splitlines() if l.startswith("FAIL")), "")
+    return ident, "survived", ""
+
+
+def run(args):
+    rows = [r for r in read_table() if not args.units or r[1] in args.units]
+    survivors = errors = 0
+    with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for ident, verdict, detail in pool.map(lambda r: run_one(r, args.timeout), rows):
+            print(f"{ident} {verdict} {detail}".rstrip())
+            survivors += verdict == "survived"
+            errors += verdict in ("error", "gone")
+    print(f"mutants: {len(rows)} run, {survivors} survived, {errors} not built")
+    return 1 if survivors or errors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("units", nargs="*")
+    parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--per-unit", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+    return draw(args) if args.action == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main() or 0)
