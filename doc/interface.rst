@@ -585,6 +585,8 @@ responder enables any new lanes, waits for their ready, answers ``ACK_Wn`` and
 switches its transmitter at the next flit boundary after the flit carrying the
 acknowledge. The initiator switches its transmitter at the next flit boundary
 after receiving ``ACK_Wn``. Traffic keeps flowing at the old width meanwhile.
+After switching, each end sends a control flit at its new width, so that the
+peer sees the new width even on an idle link.
 
 A request that goes unanswered within the width timeout is repeated. A request
 for the width already in force is acknowledged again. When both ends request

@@ -40,13 +40,14 @@ module pyl_tb_peer
   typedef enum int {
     MATCH_PAYLOAD_SEQ,
     MATCH_CONTROL,
-    MATCH_ANY
+    MATCH_NUMBER
   } match_e;
 
   typedef struct {
-    match_e match;
-    seq_t   seq;
-    fault_e fault;
+    match_e      match;
+    seq_t        seq;
+    int unsigned number;
+    fault_e      fault;
   } tx_fault_t;
 
   typedef struct packed {
@@ -274,7 +275,7 @@ module pyl_tb_peer
   endfunction
 
   function automatic void fault_payload(seq_t seq, fault_e fault);
-    tx_faults.push_back('{MATCH_PAYLOAD_SEQ, seq, fault});
+    tx_faults.push_back('{MATCH_PAYLOAD_SEQ, seq, 0, fault});
   endfunction
 
   function automatic void drop_payload(seq_t seq);
@@ -294,11 +295,20 @@ module pyl_tb_peer
   endfunction
 
   function automatic void drop_control();
-    tx_faults.push_back('{MATCH_CONTROL, '0, FAULT_DROP});
+    tx_faults.push_back('{MATCH_CONTROL, '0, 0, FAULT_DROP});
   endfunction
 
-  function automatic void drop_next_flit();
-    tx_faults.push_back('{MATCH_ANY, '0, FAULT_DROP});
+  // Flit number n from now, of any type, counting from 1
+  function automatic void fault_flit_number(int unsigned number, fault_e fault);
+    tx_faults.push_back('{MATCH_NUMBER, '0, peer_log.size() + number - 1, fault});
+  endfunction
+
+  function automatic void drop_flit_number(int unsigned number);
+    fault_flit_number(number, FAULT_DROP);
+  endfunction
+
+  function automatic void uncorrectable_flit_number(int unsigned number);
+    fault_flit_number(number, FAULT_UNCORR);
   endfunction
 
   function automatic bit is_up();
@@ -789,7 +799,8 @@ module pyl_tb_peer
     fault   = FAULT_DROP;
     match   = -1;
     foreach (tx_faults[i]) begin
-      if (match < 0 && ((tx_faults[i].match == MATCH_ANY) ||
+      if (match < 0 && ((tx_faults[i].match == MATCH_NUMBER &&
+                         tx_faults[i].number == peer_log.size()) ||
           (tx_faults[i].match == MATCH_CONTROL && hdr.ftype == FLIT_CONTROL) ||
           (tx_faults[i].match == MATCH_PAYLOAD_SEQ && hdr.ftype == FLIT_PAYLOAD &&
            hdr.seq == tx_faults[i].seq)))
