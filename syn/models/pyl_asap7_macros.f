@@ -1,0 +1,2 @@
+syn/models/fakeram7_256x256.sv
+syn/models/fakeregfile_128x64.sv
