@@ -39,21 +39,21 @@ The findings are listed in the table below.
      - High
      - Init flits carry an up bit. An up end answers only init flits with
        seen set and up clear (section 8.2 of the interface specification).
-     - ``top/no_init_after_up``, ``peer/link_up``, ``model/init.m``
+     - ``top/no_init``, ``peer/link_up``, ``unit/pwr_mgr/pwr_bringup``
    * - 2
      - Valid forced low between flits costs a cycle per flit: 80% of the
        ceiling at x8.
      - High
      - Flits go back to back with valid held high, and the receiver counts a
        flit's cycles from its first valid cycle (section 6).
-     - ``unit/lane``, ``top/noisy_short``
+     - ``unit/lane/lane_x8`` and the other lane runs, ``top/noisy_100k``
    * - 3
      - Standby entered with received flits undelivered: a frozen receive port
        duplicates or withdraws a beat, and the sender waits forever for credit.
      - High
      - Standby also requires an empty receive buffer, nothing waiting at the
        receive port and an empty packer (section 8.5).
-     - ``top/standby_sink_stall``
+     - ``top/standby_stall``
    * - 4
      - A standby announcement flit wakes a peer that already parked, so the
        ends wake each other forever.
@@ -67,13 +67,13 @@ The findings are listed in the table below.
      - Slots are delivered as their flits are verified, the next in-order
        flit bypasses the RAM, and a message cut by a restart ends with an
        abort beat.
-     - ``top/latency``, ``peer/peer_reset_abort``
+     - ``top/latency``, ``peer/peer_reset``
    * - 6
      - One message per AXI4-Stream beat caps uniform traffic at 3.4 slots a
        cycle, below the 3.75 the link carries at x8.
      - Medium
      - Both ports carry a slot stream with per-slot start marks (section 3).
-     - ``unit/packer`` throughput check, ``top/noisy_short``
+     - ``unit/packer/pack_throughput``, ``top/noisy_100k``
    * - 7
      - Eager flit closing sends one message per flit at 10% load and puts the
        clock enables at 21 to 27%.
@@ -86,32 +86,32 @@ The findings are listed in the table below.
      - High
      - Init flits always go at x2 on lanes 0 and 1, and a reset or restart
        returns to x2 before the width is negotiated again.
-     - ``top/reset_a_x8``, ``top/reset_b_x2``
+     - ``top/reset_a_x8``, ``top/reset_b_x8``, ``top/reset_a_x2``, ``top/reset_b_x2``
    * - 9
      - When only the direction carrying ACKs fails, the healthy sender retrains
        forever and the broken direction never does.
      - Medium
      - A retraining end sends ``RETRAIN`` and the receiving end retrains its
        own transmitter too (section 7.7).
-     - ``top/retrain_ack_lane``
+     - ``top/retrain_stuck_data``, ``top/retrain_stuck_valid``
    * - 10
      - The wake bound assumed the peer's parked receiver wakes at once; a slow
        receiver loses the first flit.
      - Medium
      - The PHY's wake time is end to end (section 8.5).
-     - ``top/wake_times``
+     - ``top/wake_w20``, ``top/wake_w100``, ``top/wake_w400``
    * - 11
      - A 6-bit NAK offset cannot name ACK + 64, so with the window full that
        flit waits a whole extra round trip.
      - Low
      - The NAK offset is 7 bits.
-     - ``peer/window_wrap``, ``unit/rx_tracker``
+     - ``peer/seq_wrap``, ``unit/rx_tracker/trk_window_full``
    * - 12
      - With "the narrower wins" the losing end kept repeating its request and
        the link could settle wide.
      - Low
      - The end whose request lost drops it (section 8.4).
-     - ``top/width_cross``, ``unit/pwr_mgr``
+     - ``top/width_cross``, ``unit/pwr_mgr/pwr_crossing``
    * - 13
      - A lost credit report is never repeated: with every flit acknowledged,
        no credit and the peer in standby, both ends wait forever.
@@ -119,7 +119,7 @@ The findings are listed in the table below.
      - A sender that waits for credit past the credit timeout sends
        ``CREDIT_REQ``, repeats it, and retrains after four without credit
        (section 7.3).
-     - ``peer/credit_lost``
+     - ``peer/credit_req``
    * - 14
      - A reset end is brought up by its peer's old init answer, accepts old
        payload, and then drops the peer's new flits as duplicates, so four
@@ -127,14 +127,14 @@ The findings are listed in the table below.
      - High
      - After its own reset an end stays in QUIET for longer than a round trip,
        ignoring every received flit (section 8.2).
-     - ``unit/pwr_mgr`` quiet case, ``model/init.m``
+     - ``unit/pwr_mgr/pwr_bringup`` (quiet time)
    * - 15
      - An awake end transmits into a peer receiver that the PHY parked when
        the peer entered standby, and the flit is lost.
      - Medium
      - The PHY parks a receiver only while the peer's transmitter is in
        electrical idle; the PHY model implements the rule (section 8.5).
-     - ``top/wake_times``
+     - ``top/wake_w20``, ``top/wake_w100``, ``top/wake_w400``
    * - 16
      - The initiator of a widening sends its request before its own new lanes
        are ready, so the responder's wide flits are lost for up to the
@@ -142,7 +142,7 @@ The findings are listed in the table below.
      - High
      - The initiator waits until every new lane of its own is ready before it
        sends the request (section 8.4).
-     - ``unit/pwr_mgr`` unequal ready times, ``top/width_change``
+     - ``unit/pwr_mgr/pwr_width`` (unequal ready times), ``top/width_change``
    * - 17
      - The coalescing hold keeps the tail of a two-flit message waiting for H
        cycles, which breaks the latency bound.

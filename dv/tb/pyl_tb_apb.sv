@@ -70,6 +70,10 @@ module pyl_tb_apb
     psel_o    <= 1'b0;
     penable_o <= 1'b0;
     accesses++;
+
+    // One idle cycle, because Verilator can order this deselect after the
+    // next transfer's select when both are scheduled in one time step
+    @(posedge clk_i);
   endtask
 
   // ===========================================================================
