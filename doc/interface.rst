@@ -556,7 +556,9 @@ init flit of its own, and never answers one with the up bit set. At link-up the
 sequence numbers, ACK (1023), NAK state and credits (64) start fresh, the
 ``LINK_UP`` event and interrupt are raised, and the width in the ``CTRL``
 register is negotiated (x8 after reset). Payload and control flits received
-while not up are ignored. No init flit is sent once both ends are up.
+while not up are ignored. Each end sends at most one answer after its own
+link-up, within one round trip, and no init flit after that. This needs an init
+period longer than the round trip, which the default meets.
 
 8.3 Peer reset and restart
 --------------------------
@@ -750,9 +752,12 @@ The registers are listed below. Reset values are hexadecimal.
      - STATUS
      - RO
      - 
-     - [2:0] LINK_STATE, [5:4] TX_WIDTH, [7:6] RX_WIDTH, [15:8] LANE_EN,
-       [23:16] LANE_READY, [24] EIDLE_REQ, [25] EIDLE_ACK, [26] WIDTH_BUSY,
-       [27] REPLAY_EMPTY, [28] RXBUF_EMPTY
+     - [2:0] LINK_STATE (section 8.1), [5:4] TX_WIDTH (the transmit width in
+       force), [7:6] RX_WIDTH (the width of the last flit received),
+       [15:8] LANE_EN, [23:16] LANE_READY, [24] EIDLE_REQ, [25] EIDLE_ACK,
+       [26] WIDTH_BUSY (a negotiation in progress, or a negotiated width not
+       yet in force), [27] REPLAY_EMPTY, [28] RXBUF_EMPTY. Widths are coded as
+       in CTRL.
    * - 0x00C
      - IRQ_STATUS
      - W1C
