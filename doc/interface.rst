@@ -304,10 +304,16 @@ below. Other codes are ignored by the receiver.
      - No message
    * - 1, 2, 3
      - REQ_X8, REQ_X4, REQ_X2
-     - Width request (section 8.4)
+     - Width request with tag 0 (section 8.4)
    * - 5, 6, 7
      - ACK_X8, ACK_X4, ACK_X2
-     - Width acknowledge
+     - Width acknowledge with tag 0
+   * - 10, 11, 12
+     - REQ1_X8, REQ1_X4, REQ1_X2
+     - Width request with tag 1
+   * - 13, 14, 15
+     - ACK1_X8, ACK1_X4, ACK1_X2
+     - Width acknowledge with tag 1
    * - 8
      - RETRAIN
      - The sender is retraining its transmitter (section 7.7)
@@ -429,7 +435,11 @@ without any credit arriving, the sender retrains (section 7.7).
 
 The receiver stores a good payload flit in the buffer entry given by its
 sequence number modulo 64 when the flit is within the window, that is when
-(s - ACK - 1) mod 1024 is below 64. A good payload flit with (ACK - s) mod 1024
+(s - ACK - 1) mod 1024 is below 64. Because credits bound the buffer, an
+occupied entry in the window always holds the same sequence number. The ACK
+advances over a flit only when it was stored after the ACK, never over an
+entry that still holds an older flit waiting for the unpacker, so with all 64
+entries waiting the ACK stays put. A good payload flit with (ACK - s) mod 1024
 below 64 (already delivered) or already held is a duplicate: it is dropped, the
 ``DUP`` event is counted and the ACK is reported again in a header within the
 ACK bound. Any other good payload flit is dropped and counted as
@@ -550,7 +560,8 @@ must exceed the worst-case round trip (default 512 cycles).
 
 An init flit carries a seen bit, set once an init flit from the peer has
 arrived (outside QUIET), and an up bit, set once the sender is up. In INIT, an
-end goes up when it receives an init flit with the seen bit set. An end that is
+end goes up when it receives an init flit with the seen bit set, and it answers
+that flit with one init flit of its own when the flit's up bit is clear. An end that is
 up answers an init flit that has the seen bit set and the up bit clear with one
 init flit of its own, and never answers one with the up bit set. At link-up the
 sequence numbers, ACK (1023), NAK state and credits (64) start fresh, the
@@ -590,12 +601,23 @@ after receiving ``ACK_Wn``. Traffic keeps flowing at the old width meanwhile.
 After switching, each end sends a control flit at its new width, so that the
 peer sees the new width even on an idle link.
 
+An end holds at most one outstanding request. Each new request carries a tag
+bit that toggles from the end's previous request (the first after link-up
+carries tag 0), and a repeat carries the same tag. An acknowledge carries the
+width and tag of the request it answers, and it completes the outstanding
+request only when both match. Any other acknowledge is ignored.
+
 A request that goes unanswered within the width timeout is repeated. A request
-for the width already in force is acknowledged again. When both ends request
-different widths at once, the narrower wins: an end that receives a request
-narrower than its own outstanding one drops its own and answers; an end that
-receives a request wider than its own outstanding one ignores it. Two requests
-for the same width are both acknowledged. A lane is disabled once neither
+whose tag equals that of the last request this end answered is acknowledged
+again and changes nothing else: the end neither switches its transmitter again
+nor drops its own request. When both ends request different widths at once,
+the narrower wins: an end that receives a new request narrower than its own
+outstanding one drops its own and answers; an end that receives a new request
+wider than its own outstanding one ignores it. Two requests for the same width
+are both acknowledged. A write of ``CTRL.TARGET_WIDTH`` while a request is
+outstanding is held, and when the request completes a new request is sent if
+the held target differs from the width in force. A request dropped because a
+narrower one won discards a held write. A lane is disabled once neither
 direction uses it: the transmit width in force, the width of the last flit
 received, and a request in progress keep their lanes enabled, and lanes 0 and
 1 are always enabled while the end is awake. A change requested during a
@@ -1022,6 +1044,10 @@ The outcomes below hold wherever two requests meet on one resource.
      - Held until the next wake
    * - Two width requests crossing
      - The narrower wins (section 8.4)
+   * - A width write while a request is outstanding
+     - Held until the request completes, then requested (section 8.4)
+   * - A repeated width request that arrives after it was answered
+     - Acknowledged again with its own tag, nothing else changes
    * - A width change or standby entry while a replay is outstanding
      - The width change proceeds; standby waits for an empty replay buffer
    * - An APB write to a counter in the cycle it increments

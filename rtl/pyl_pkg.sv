@@ -84,7 +84,13 @@ package pyl_pkg;
     PMSG_ACK_X4     = 4'd6,
     PMSG_ACK_X2     = 4'd7,
     PMSG_RETRAIN    = 4'd8,
-    PMSG_CREDIT_REQ = 4'd9
+    PMSG_CREDIT_REQ = 4'd9,
+    PMSG_REQ1_X8    = 4'd10,
+    PMSG_REQ1_X4    = 4'd11,
+    PMSG_REQ1_X2    = 4'd12,
+    PMSG_ACK1_X8    = 4'd13,
+    PMSG_ACK1_X4    = 4'd14,
+    PMSG_ACK1_X2    = 4'd15
   } pmsg_e;
 
   // Power message field of init flits
@@ -146,19 +152,42 @@ package pyl_pkg;
     endcase
   endfunction
 
-  function automatic logic [PMSG_W-1:0] pmsg_req(width_e width);
+  // Width request and acknowledge codes, with the request's tag bit
+  function automatic logic [PMSG_W-1:0] pmsg_req(width_e width, logic tag = 1'b0);
     unique case (width)
-      WIDTH_X8: pmsg_req = PMSG_REQ_X8;
-      WIDTH_X4: pmsg_req = PMSG_REQ_X4;
-      default:  pmsg_req = PMSG_REQ_X2;
+      WIDTH_X8: pmsg_req = tag ? PMSG_REQ1_X8 : PMSG_REQ_X8;
+      WIDTH_X4: pmsg_req = tag ? PMSG_REQ1_X4 : PMSG_REQ_X4;
+      default:  pmsg_req = tag ? PMSG_REQ1_X2 : PMSG_REQ_X2;
     endcase
   endfunction
 
-  function automatic logic [PMSG_W-1:0] pmsg_ack(width_e width);
+  function automatic logic [PMSG_W-1:0] pmsg_ack(width_e width, logic tag = 1'b0);
     unique case (width)
-      WIDTH_X8: pmsg_ack = PMSG_ACK_X8;
-      WIDTH_X4: pmsg_ack = PMSG_ACK_X4;
-      default:  pmsg_ack = PMSG_ACK_X2;
+      WIDTH_X8: pmsg_ack = tag ? PMSG_ACK1_X8 : PMSG_ACK_X8;
+      WIDTH_X4: pmsg_ack = tag ? PMSG_ACK1_X4 : PMSG_ACK_X4;
+      default:  pmsg_ack = tag ? PMSG_ACK1_X2 : PMSG_ACK_X2;
+    endcase
+  endfunction
+
+  function automatic logic pmsg_is_req(logic [PMSG_W-1:0] code);
+    return (code >= PMSG_REQ_X8 && code <= PMSG_REQ_X2)
+        || (code >= PMSG_REQ1_X8 && code <= PMSG_REQ1_X2);
+  endfunction
+
+  function automatic logic pmsg_is_ack(logic [PMSG_W-1:0] code);
+    return (code >= PMSG_ACK_X8 && code <= PMSG_ACK_X2)
+        || (code >= PMSG_ACK1_X8 && code <= PMSG_ACK1_X2);
+  endfunction
+
+  function automatic logic pmsg_tag(logic [PMSG_W-1:0] code);
+    return code >= PMSG_REQ1_X8;
+  endfunction
+
+  function automatic width_e pmsg_width(logic [PMSG_W-1:0] code);
+    unique case (code)
+      PMSG_REQ_X8, PMSG_ACK_X8, PMSG_REQ1_X8, PMSG_ACK1_X8: pmsg_width = WIDTH_X8;
+      PMSG_REQ_X4, PMSG_ACK_X4, PMSG_REQ1_X4, PMSG_ACK1_X4: pmsg_width = WIDTH_X4;
+      default:                                              pmsg_width = WIDTH_X2;
     endcase
   endfunction
 
