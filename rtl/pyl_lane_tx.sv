@@ -137,7 +137,22 @@ module pyl_lane_tx
   // ===========================================================================
   // The flit must keep the lanes busy once started, so beats 1 to 3 have to be
   // offered as soon as the previous one has left
-  `PYL_ASSERT_HANDSHAKE(a_beat_in, beat_valid_i, beat_ready_o, beat_i)
+`ifndef SYNTHESIS
+  // The wait flag is reset with the unit because the gated clock may not tick
+  // while rst_ni is low, which would leave a pending check alive
+  logic     in_wait_q;
+  tx_beat_t in_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) in_wait_q <= 1'b0;
+    else in_wait_q <= beat_valid_i && !beat_ready_o;
+  end
+
+  always_ff @(posedge clk_i) in_beat_q <= beat_i;
+
+  `PYL_ASSERT(a_beat_in_hold, in_wait_q |-> beat_valid_i)
+  `PYL_ASSERT(a_beat_in_stable, in_wait_q |-> (beat_i == in_beat_q))
+`endif
   `PYL_ASSERT(a_sof_between, accept |-> (beat_i.sof == !in_flit_q))
   `PYL_ASSERT(a_no_underrun, (in_flit_q && pending_q == '0) |-> beat_valid_i)
   `PYL_ASSERT(a_valid_pattern, phy_tx_valid_o inside {8'h00, 8'h03, 8'h0f, 8'hff})

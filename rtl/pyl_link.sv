@@ -61,10 +61,12 @@ module pyl_link
   unit_vec_t unit_wake;
   logic [UNITS-1:0] unit_clk;
 
+  // Every unit is clocked in reset, so its reset values load even when the
+  // simulator sees no reset edge
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_clk_gate
     pyl_clk_gate u_clk_gate (
       .clk_i     (clk_i),
-      .en_i      (unit_en[unit]),
+      .en_i      (unit_en[unit] | ~rst_ni),
       .test_en_i (1'b0),
       .gclk_o    (unit_clk[unit])
     );

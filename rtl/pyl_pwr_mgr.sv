@@ -340,9 +340,9 @@ module pyl_pwr_mgr
     if (sent_valid_i && sent_hdr_i.ftype == FLIT_INIT) init_req_d = 1'b0;
     if (init_expire) init_req_d = 1'b1;
 
-    // Retrain requests
+    // Retrain requests, the controller's request is still up in the replay pulse cycle
     if (link_up && state_q != LINK_RETRAIN) begin
-      if (retrain_req_i) own_retrain_d = 1'b1;
+      if (retrain_req_i && !retrain_replay_q) own_retrain_d = 1'b1;
       if (rx_retrain) peer_retrain_d = 1'b1;
     end
 

@@ -227,8 +227,34 @@ module pyl_tx_encoder
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `PYL_ASSERT_HANDSHAKE(a_beat_in, beat_valid_i, beat_ready_o, beat_i)
-  `PYL_ASSERT_HANDSHAKE(a_beat_out, beat_valid_o, beat_ready_i, beat_o)
+`ifndef SYNTHESIS
+  // The wait flags are reset with the unit because the gated clock may not
+  // tick while rst_ni is low, which would leave a pending check alive
+  logic     in_wait_q;
+  logic     out_wait_q;
+  tx_beat_t in_beat_q;
+  tx_beat_t out_beat_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_wait_q  <= 1'b0;
+      out_wait_q <= 1'b0;
+    end else begin
+      in_wait_q  <= beat_valid_i && !beat_ready_o;
+      out_wait_q <= beat_valid_o && !beat_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_beat_q       <= beat_i;
+    out_beat_seen_q <= beat_o;
+  end
+
+  `PYL_ASSERT(a_beat_in_hold, in_wait_q |-> beat_valid_i)
+  `PYL_ASSERT(a_beat_in_stable, in_wait_q |-> (beat_i == in_beat_q))
+  `PYL_ASSERT(a_beat_out_hold, out_wait_q |-> beat_valid_o)
+  `PYL_ASSERT(a_beat_out_stable, out_wait_q |-> (beat_o == out_beat_seen_q))
+`endif
   `PYL_ASSERT(a_sof_first, accept |-> (beat_i.sof == (index_q == '0)))
   `PYL_ASSERT(a_eof_last, accept |-> (beat_i.eof == (beat_index == BEAT_IDX_W'(LAST_BEAT))))
   `PYL_ASSERT(a_sent_once, sent_valid_o |=> !sent_valid_o)
