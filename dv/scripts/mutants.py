@@ -43,7 +43,6 @@ OPERATORS = [
     (r"!=", "=="),
     (r"&&", "||"),
     (r"\|\|", "&&"),
-    (r"<=(?=\s*[^;]*[?:])", "<"),
     (r"(?<![<>=!])<(?![<=])", "<="),
     (r"(?<![<>=!])>(?![>=])", ">="),
     (r">=", ">"),
@@ -57,7 +56,8 @@ OPERATORS = [
     (r"!(?=[\w(])", ""),
 ]
 
-CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|hold|stall|req|en|empty|full)\w*", re.I)
+CONTROL = re.compile(r"(\bif\b|\bcase\b|state|valid|ready|busy|hold|stall|req|_en\b|empty|full|wait|done|rst)",
+                     re.I)
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|typedef|"
                   r"function|endfunction|task|endtask|end\b|begin\b|else\s*$|default|assert|assume|cover|"
                   r"\w+\s*:\s*assert|\.|\)|\(|genvar|for\b|always|assign\s+\w+\s*=\s*'0;)")
