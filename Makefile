@@ -10,7 +10,7 @@ TOP         := pyl_link
 FILELIST    := rtl/pyl_link.f
 MACRO_MODELS := syn/models/pyl_asap7_macros.f
 
-.PHONY: all lint lint-verilator lint-slang test vectors elab model clean
+.PHONY: all lint lint-verilator lint-slang test vectors elab model mutants clean
 
 all: lint test elab
 
@@ -48,9 +48,23 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 # =============================================================================
+# Mutants, one-line deliberate test bugs applied to copies of the RTL
+# =============================================================================
+MUTANT_UNITS ?= tx_packer rx_unpacker retry link_ctrl tx_encoder lane rx_decoder rx_tracker \
+                regs pwr_mgr
+
+mutants:
+	$(PYTHON) dv/scripts/mutants.py run --jobs $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) $(MUTANT_UNITS)
+
+# =============================================================================
 # Model check, outside CI
 # =============================================================================
 include model/model.mk
+
+# =============================================================================
+# Synthesis and layout on ASAP7, outside CI
+# =============================================================================
+include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)

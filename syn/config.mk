@@ -1,0 +1,55 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration for ASAP7
+# =============================================================================
+
+SYN_DIR   := $(patsubst %/,%,$(dir $(abspath $(DESIGN_CONFIG))))
+REPO_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+# =============================================================================
+# Design
+# =============================================================================
+export PLATFORM             = asap7
+export DESIGN_NAME         ?= pyl_link
+export DESIGN_NICKNAME     ?= $(DESIGN_NAME)
+
+export VERILOG_FILES        = $(addprefix $(REPO_ROOT)/,$(filter rtl/%.sv,$(file < $(REPO_ROOT)/rtl/pyl_link.f)))
+export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl
+export VERILOG_DEFINES      = -DPYL_ASAP7_MACROS -DPYL_ASAP7_CELLS
+export SDC_FILE             = $(SYN_DIR)/constraint.sdc
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export ADDER_MAP_FILE       =
+
+# Units stay whole so that cell counts and path names follow the RTL
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 500
+
+# =============================================================================
+# Corners
+# =============================================================================
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# =============================================================================
+# Macros
+# =============================================================================
+MACRO_NAMES                 = fakeram7_256x256 fakeregfile_128x64
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS      = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY      = fake.*
+export MACRO_PLACE_HALO     = 2 2
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+export CORE_UTILIZATION    ?= 40
+export CORE_ASPECT_RATIO    = 1
+export CORE_MARGIN          = 2
+export PLACE_DENSITY       ?= 0.60

@@ -1,0 +1,27 @@
+# =============================================================================
+# constraint.sdc : Timing constraints for the 333 MHz link clock
+# =============================================================================
+
+set clk_period       3000
+set input_delay_max  900
+set input_delay_min  100
+set output_delay_max 900
+set output_delay_min 0
+
+# =============================================================================
+# Clock
+# =============================================================================
+create_clock -name clk -period $clk_period [get_ports clk_i]
+
+# =============================================================================
+# Ports
+# =============================================================================
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -clock clk -max $input_delay_max  $data_inputs
+set_input_delay  -clock clk -min $input_delay_min  $data_inputs
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
