@@ -155,11 +155,28 @@ def run_one(row, timeout):
     return ident, "survived", ""
 
 
+def read_waived():
+    path = ROOT / "dv" / "mutants_waived.txt"
+    waived = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, _, reason = line.partition(" ")
+                waived[ident] = reason.strip()
+    return waived
+
+
 def run(args):
     rows = [r for r in read_table() if not args.units or r[1] in args.units]
+    waived = read_waived()
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} waivers, at most 2 are allowed")
+        return 1
     survivors = errors = 0
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for ident, verdict, detail in pool.map(lambda r: run_one(r, args.timeout), rows):
+            if verdict == "survived" and ident in waived:
+                verdict, detail = "waived", waived[ident]
             print(f"{ident} {verdict} {detail}".rstrip())
             survivors += verdict == "survived"
             errors += verdict in ("error", "gone")
