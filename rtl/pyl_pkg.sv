@@ -176,7 +176,7 @@ package pyl_pkg;
 
   function automatic logic pmsg_is_ack(logic [PMSG_W-1:0] code);
     return (code >= PMSG_ACK_X8 && code <= PMSG_ACK_X2)
-        || (code >= PMSG_ACK1_X8 && code <= PMSG_ACK1_X2);
+        || (code >= PMSG_ACK1_X8);
   endfunction
 
   function automatic logic pmsg_tag(logic [PMSG_W-1:0] code);
