@@ -48,6 +48,11 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 # =============================================================================
+# Coverage of the RTL over every test
+# =============================================================================
+include dv/coverage.mk
+
+# =============================================================================
 # Mutants, one-line deliberate test bugs applied to copies of the RTL
 # =============================================================================
 MUTANT_UNITS ?= tx_packer rx_unpacker retry link_ctrl tx_encoder lane rx_decoder rx_tracker \

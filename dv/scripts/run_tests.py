@@ -21,6 +21,7 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-Irtl", "-Idv/tb", "-CFLAGS", "-O1", "--output-split", "20000",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
 def read_known():
@@ -51,12 +52,13 @@ def read_tests(bench, tags):
     return runs
 
 
-def build(bench, build_dir, jobs):
+def build(bench, build_dir, jobs, coverage=False):
     top = "tb_" + bench.name
     if not (bench / f"{top}.sv").exists():
         tops = sorted(p.stem for p in bench.glob("tb_*.sv"))
         top = tops[0]
-    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "--top-module", top,
+    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+    cmd = ["verilator", *flags, "-j", str(jobs), "--top-module", top,
            "-f", str(bench / "tb.f"), "-Mdir", str(build_dir), "-o", "sim"]
     log = build_dir.parent / f"{bench.name}.build.log"
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -65,9 +67,16 @@ def build(bench, build_dir, jobs):
     return result.returncode == 0, log
 
 
-def run(bench, build_dir, name, args, timeout):
+def run(bench, build_dir, name, args, timeout, coverage=False):
     log = build_dir.parent / f"{bench.name}.{name}.log"
     cmd = [str(build_dir / "sim"), "+verilator+rand+reset+2", "+verilator+seed+1", *args]
+
+    # One data file per run, removed first so a crashed run leaves none
+    if coverage:
+        data = build_dir.parent / "coverage" / f"{name}.dat"
+        data.parent.mkdir(parents=True, exist_ok=True)
+        data.unlink(missing_ok=True)
+        cmd.append(f"+verilator+coverage+file+{data}")
     start = time.time()
     try:
         with open(log, "w") as handle:
@@ -91,6 +100,8 @@ def main():
     parser.add_argument("--tags", default="", help="comma-separated extra tags to run")
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and cover-property coverage, one .dat per run")
     args = parser.parse_args()
 
     tags = set(t for t in args.tags.split(",") if t)
@@ -104,7 +115,8 @@ def main():
     passed = failed = expected = 0
     unexpected_pass = []
     with futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
-        builds = {b: pool.submit(build, b, build_root / b.name / "obj", 2) for b in benches}
+        builds = {b: pool.submit(build, b, build_root / b.name / "obj", 2, args.coverage)
+                  for b in benches}
         for bench in benches:
             ok, log = builds[bench].result()
             rel = bench.relative_to(ROOT / "dv")
@@ -119,7 +131,8 @@ def main():
                         failed += 1
                         print(f"FAIL  {key}: build failed, see {log.relative_to(ROOT)}")
                 continue
-            jobs_run = {pool.submit(run, bench, build_root / bench.name / "obj", n, a, args.timeout): n
+            jobs_run = {pool.submit(run, bench, build_root / bench.name / "obj", n, a, args.timeout,
+                                    args.coverage): n
                         for n, a in runs}
             for job in futures.as_completed(jobs_run):
                 name = jobs_run[job]

@@ -1,0 +1,318 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage.py : Merge and check Verilator coverage of the RTL
+# =============================================================================
+import argparse
+import collections
+import os
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+import run_tests  # noqa: E402
+
+WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
+RTL_FILE = re.compile(r"^rtl/[^/]+\.sv$")
+COVER_MACRO = re.compile(r"`PYL_COVER\(\s*(\w+)")
+WAIVER_LINE = re.compile(r'^(\S+)\s+(\S+)\s+"((?:[^"\\]|\\.)*)"\s+(\S.*)$')
+RECORD = re.compile(r"^C '(.*)' (\d+)\s*$")
+
+
+# =============================================================================
+# Data files
+# =============================================================================
+def read_data(path):
+    points = []
+    for text in path.read_text(errors="replace").splitlines():
+        match = RECORD.match(text)
+        if not match:
+            continue
+        fields = {}
+        for item in match.group(1).split("\x01"):
+            key, _, value = item.partition("\x02")
+            if key:
+                fields[key] = value
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def write_data(path, points):
+    with open(path, "w") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        for fields, count in points:
+            key = "".join(f"\x01{k}\x02{v}" for k, v in fields.items())
+            handle.write(f"C '{key}' {count}\n")
+
+
+def union(points):
+    """Sums each source point over every instance and bench."""
+    merged = collections.OrderedDict()
+    for fields, count in points:
+        key = (fields.get("f"), int(fields.get("l", 0)), fields.get("n"), fields.get("t"),
+               fields.get("o"))
+        merged[key] = merged.get(key, 0) + count
+    return merged
+
+
+# =============================================================================
+# Waivers
+# =============================================================================
+def read_waivers(errors):
+    waivers = []
+    if not WAIVERS.exists():
+        errors.append(f"{WAIVERS.relative_to(ROOT)} is missing")
+        return waivers
+    for number, text in enumerate(WAIVERS.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        match = WAIVER_LINE.match(text)
+        if not match:
+            errors.append(f"coverage_waivers.txt:{number}: "
+                          "expected <file> <kind> \"<text>\" <reason>")
+            continue
+        name, kind, pattern, reason = match.groups()
+        waivers.append({"where": f"coverage_waivers.txt:{number}", "file": name, "kind": kind,
+                        "text": pattern.replace('\\"', '"'), "reason": reason, "used": 0})
+    return waivers
+
+
+def locate(waiver, sources):
+    """Returns the first and last source line a waiver covers, or an error."""
+    lines = sources.get(waiver["file"])
+    if lines is None:
+        return None, f"{waiver['where']}: {waiver['file']} is not an RTL file"
+    if waiver["kind"] == "cover":
+        found = [n for n, t in enumerate(lines, 1)
+                 if re.search(rf"`PYL_COVER\(\s*{re.escape(waiver['text'])}\b", t)]
+    else:
+        found = [n for n, t in enumerate(lines, 1) if waiver["text"] in t]
+    if len(found) != 1:
+        return None, (f"{waiver['where']}: \"{waiver['text']}\" matches {len(found)} lines of "
+                      f"{waiver['file']}, expected one")
+    first = last = found[0]
+    if waiver["kind"] == "function":
+        ends = [n for n in range(first, len(lines) + 1) if "endfunction" in lines[n - 1]]
+        if not ends:
+            return None, f"{waiver['where']}: no endfunction after {waiver['file']}:{first}"
+        last = ends[0]
+    return (first, last), None
+
+
+def waived(key, waivers, places):
+    name, line, _, kind, label = key
+    for waiver, place in zip(waivers, places):
+        if place is None or waiver["file"] != name or not place[0] <= line <= place[1]:
+            continue
+        if waiver["kind"] == "cover":
+            if kind == "user" and label == waiver["text"]:
+                return waiver
+        elif kind != "user" and waiver["kind"] in ("function", kind, label):
+            return waiver
+    return None
+
+
+# =============================================================================
+# Report
+# =============================================================================
+def percent(hit, total):
+    return f"{100.0 * hit / total:6.1f}%" if total else "      -"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("benches", nargs="*", help="bench folders, default: all")
+    parser.add_argument("--build", default="build/cov")
+    parser.add_argument("--threshold", type=float, default=90.0)
+    parser.add_argument("--report-only", action="store_true",
+                        help="use the data files of the last run")
+    args = parser.parse_args()
+
+    build = ROOT / args.build
+    errors = []
+
+    # Runs
+    if not args.report_only:
+        command = [sys.executable, "-u", str(ROOT / "dv" / "scripts" / "run_tests.py"),
+                   "--coverage", "--build", args.build, *args.benches]
+        print("+ " + " ".join(command[1:]), flush=True)
+        if subprocess.run(command, cwd=ROOT).returncode != 0:
+            errors.append("run_tests.py reported failing runs")
+
+    # Data of every run, a known failure may leave none
+    benches = [ROOT / b for b in args.benches] if args.benches else (
+        sorted((ROOT / "dv" / "unit").glob("*/tests.txt"))
+        + sorted((ROOT / "dv").glob("*/tests.txt")))
+    benches = [b.parent if b.name == "tests.txt" else b for b in benches]
+    known = run_tests.read_known()
+    data_files = {}
+    for bench in benches:
+        for name, _ in run_tests.read_tests(bench, set()):
+            data = build / bench.name / "coverage" / f"{name}.dat"
+            key = f"{bench.relative_to(ROOT / 'dv')}/{name}"
+            if data.exists():
+                data_files[key] = data
+            elif key in known:
+                print(f"note: no coverage data from known failure {key}")
+            else:
+                errors.append(f"no coverage data from {key}")
+    if not data_files:
+        print("FAIL coverage: no coverage data")
+        return 1
+
+    # Merge
+    merged_path = build / "merged.dat"
+    tool = ["verilator_coverage", "--write", str(merged_path), "--write-info",
+            str(build / "merged.info"), *map(str, data_files.values())]
+    if subprocess.run(tool, cwd=ROOT).returncode != 0 or not merged_path.exists():
+        print("FAIL coverage: verilator_coverage could not merge the data files")
+        return 1
+
+    # RTL points only
+    rtl_points = [(f, c) for f, c in read_data(merged_path) if RTL_FILE.match(f.get("f", ""))]
+    write_data(build / "rtl.dat", rtl_points)
+    annotate = ["verilator_coverage", "--annotate", str(build / "annotate"), "--annotate-all",
+                "--annotate-points", "--annotate-min", "1", str(build / "rtl.dat")]
+    if subprocess.run(annotate, cwd=ROOT, stdout=subprocess.DEVNULL).returncode != 0:
+        errors.append("verilator_coverage --annotate failed")
+    points = union(rtl_points)
+
+    # Waivers
+    sources = {f"rtl/{p.name}": p.read_text().splitlines()
+               for p in sorted((ROOT / "rtl").glob("*.sv"))}
+    waivers = read_waivers(errors)
+    places = []
+    for waiver in waivers:
+        place, error = locate(waiver, sources)
+        places.append(place)
+        if error:
+            errors.append(error)
+
+    # Line/block and branch totals per file
+    table = {name: {"line": [0, 0], "branch": [0, 0], "waived": 0} for name in sources}
+    stale = sorted({key[0] for key in points} - set(sources))
+    if stale:
+        errors.append("coverage data of files no longer in rtl/: " + " ".join(stale))
+    uncovered, waived_hit = [], []
+    for key, count in points.items():
+        name, line, _, kind, label = key
+        if kind not in ("line", "branch") or name not in table:
+            continue
+        waiver = waived(key, waivers, places)
+        if waiver:
+            waiver["used"] += 1
+            table[name]["waived"] += 1
+            if count:
+                waived_hit.append((key, count, waiver["where"]))
+            continue
+        table[name][kind][1] += 1
+        if count:
+            table[name][kind][0] += 1
+        else:
+            uncovered.append(key)
+    # A run of some benches leaves other files without data, so they are not checked
+    measured = {key[0] for key in points}
+    for waiver, place in zip(waivers, places):
+        if args.benches and waiver["file"] not in measured:
+            continue
+        if place is not None and not waiver["used"] and waiver["kind"] != "cover":
+            errors.append(f"{waiver['where']}: no coverage point on {waiver['file']}:{place[0]}")
+
+    report = []
+    report.append(f"{'file':28} {'line/block':>20} {'branch':>20} {'waived':>7}")
+    total = {"line": [0, 0], "branch": [0, 0], "waived": 0}
+    for name, row in table.items():
+        cells = []
+        for kind in ("line", "branch"):
+            hit, count = row[kind]
+            total[kind][0] += hit
+            total[kind][1] += count
+            cells.append(f"{hit:5d}/{count:<5d} {percent(hit, count)}")
+        total["waived"] += row["waived"]
+        if row["line"][1] or row["branch"][1] or row["waived"]:
+            report.append(f"{name:28} {cells[0]:>20} {cells[1]:>20} {row['waived']:7d}")
+        else:
+            report.append(f"{name:28} {'no points':>20}")
+    cells = [f"{total[k][0]:5d}/{total[k][1]:<5d} {percent(*total[k])}" for k in ("line", "branch")]
+    report.append(f"{'total':28} {cells[0]:>20} {cells[1]:>20} {total['waived']:7d}")
+
+    # Cover points, every PYL_COVER of the RTL, with the runs that hit each
+    covers = collections.OrderedDict()
+    for name, lines in sources.items():
+        for number, text in enumerate(lines, 1):
+            for match in COVER_MACRO.finditer(text):
+                covers[(name, match.group(1))] = {"line": number, "hits": 0, "runs": set(),
+                                                  "found": False}
+    used = collections.defaultdict(set)
+    for run_key, data in data_files.items():
+        for fields, count in read_data(data):
+            used[data.parent.parent].add(fields.get("f"))
+            cover = covers.get((fields.get("f"), fields.get("o")))
+            if cover is None or fields.get("t") != "user":
+                continue
+            cover["found"] = True
+            cover["hits"] += count
+            if count:
+                cover["runs"].add(run_key)
+    width = max([len(f"{n}:{c['line']} {l}") for (n, l), c in covers.items()] + [11])
+    report.append("")
+    report.append(f"{'cover point':{width}} {'hits':>10} {'runs':>5}")
+    missed = []
+    for (name, label), cover in covers.items():
+        if args.benches and name not in measured:
+            continue
+        waiver = waived((name, cover["line"], None, "user", label), waivers, places)
+        status = ""
+        if not cover["hits"] and waiver:
+            waiver["used"] += 1
+            status = f"  waived, {waiver['where']}"
+        elif not cover["hits"]:
+            status = "  MISSED" if cover["found"] else "  MISSED, not elaborated in any bench"
+            missed.append(f"{name}:{cover['line']} {label}")
+        place = f"{name}:{cover['line']} {label}"
+        report.append(f"{place:{width}} {cover['hits']:10d} {len(cover['runs']):5d}{status}")
+
+    # Line numbers of the data hold only for the sources each bench was built from
+    changed = set()
+    for bench_dir, names in used.items():
+        built = (bench_dir / "obj" / "sim").stat().st_mtime
+        changed.update(n for n in names if RTL_FILE.match(n or "") and (ROOT / n).exists()
+                       and (ROOT / n).stat().st_mtime > built)
+    if changed:
+        errors.append("changed since the coverage build, run again: " + " ".join(sorted(changed)))
+
+    # Uncovered points with their source text
+    with open(build / "uncovered.txt", "w") as handle:
+        for name, line, column, kind, label in sorted(uncovered):
+            lines = sources[name]
+            text = lines[line - 1].strip() if line <= len(lines) else ""
+            handle.write(f"{name}:{line}:{column} {kind}/{label}  {text}\n")
+    with open(build / "waived_hit.txt", "w") as handle:
+        for (name, line, column, kind, label), count, where in waived_hit:
+            handle.write(f"{name}:{line}:{column} {kind}/{label} hit {count} times, {where}\n")
+
+    # Verdict
+    for kind in ("line", "branch"):
+        hit, count = total[kind]
+        if not count or 100.0 * hit / count < args.threshold:
+            errors.append(f"RTL {kind} coverage {percent(hit, count).strip()} is below "
+                          f"{args.threshold:g}%")
+    errors.extend(f"cover point never hit: {m}" for m in missed)
+    report.append("")
+    report.append(f"uncovered points: {len(uncovered)}, listed in "
+                  f"{os.path.relpath(build / 'uncovered.txt', ROOT)}")
+    report.append(f"waived points that were hit: {len(waived_hit)}, listed in "
+                  f"{os.path.relpath(build / 'waived_hit.txt', ROOT)}")
+    report.append(f"annotated sources: {os.path.relpath(build / 'annotate', ROOT)}")
+    report.extend(f"FAIL coverage: {e}" for e in errors)
+    report.append("PASS coverage" if not errors else f"{len(errors)} coverage check(s) failed")
+    (build / "summary.txt").write_text("\n".join(report) + "\n")
+    print("\n".join(report))
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
