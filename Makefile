@@ -53,6 +53,11 @@ elab:
 include dv/coverage.mk
 
 # =============================================================================
+# Bounded proofs of the retry controller and the tracker
+# =============================================================================
+include formal/formal.mk
+
+# =============================================================================
 # Mutants, one-line deliberate test bugs applied to copies of the RTL
 # =============================================================================
 MUTANT_UNITS ?= tx_packer rx_unpacker retry link_ctrl tx_encoder lane rx_decoder rx_tracker \

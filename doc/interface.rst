@@ -420,8 +420,9 @@ sender holds 64. A new payload flit takes one, a retransmission takes none. The
 receiver returns a credit when its unpacker has consumed a flit, and every
 outgoing header carries the running count of credits returned since link-up,
 modulo 128. The sender's available credit is 64 minus (new flits sent minus
-credits returned), both modulo 128. A header whose credit count would make the
-available credit exceed 64 is ignored for credit and counted as ``ACK_BAD``.
+credits returned), both modulo 128. The returned count never moves backwards,
+so a header whose credit count would reduce the available credit, or make it
+exceed 64, is ignored for credit and counted as ``ACK_BAD``.
 
 When a payload flit has waited without credit for the credit timeout, the sender
 sends the ``CREDIT_REQ`` power message, in a control flit if needed, and

@@ -179,7 +179,7 @@ module pyl_retry
   assign oldest_entry = oldest_q[WIN_IDX_W-1:0];
   assign next_entry = next_q[WIN_IDX_W-1:0];
   assign window_full = outstanding_q[WIN_IDX_W];
-  assign credit_empty = credit_used_q == credit_t'(CREDITS_INIT);
+  assign credit_empty = credit_used_q >= credit_t'(CREDITS_INIT);
 
   // ===========================================================================
   // Received ACK, NAK and credit
@@ -208,7 +208,8 @@ module pyl_retry
 
   // Credit count, a running total of returns
   assign credit_used_new = credit_sent_q - credit_count_i;
-  assign credit_reject   = credit_valid_i && (credit_used_new > credit_t'(CREDITS_INIT));
+  // A returned count never moves backwards, so a count that takes credit away is bad
+  assign credit_reject   = credit_valid_i && (credit_used_new > credit_used_q);
   assign credit_take     = credit_valid_i && !credit_reject;
 
   // ===========================================================================

@@ -134,6 +134,7 @@ def run_one(row, timeout):
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
     shutil.copytree(ROOT / "dv", work / "dv", ignore=shutil.ignore_patterns("__pycache__"))
+    shutil.copytree(ROOT / "formal", work / "formal")
     target = work / path
     lines = target.read_text().splitlines(keepends=True)
     index = int(number) - 1

@@ -9,3 +9,5 @@ dv/tb/pyl_tb_axis_sink.sv
 dv/tb/pyl_tb_apb.sv
 dv/tb/pyl_tb_watchdog.sv
 dv/top/tb_top.sv
+formal/pyl_sva_rx_tracker.sv
+formal/pyl_sva_retry.sv

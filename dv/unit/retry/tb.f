@@ -6,3 +6,4 @@ rtl/pyl_retry_pick.sv
 rtl/pyl_retry.sv
 rtl/pyl_link_ctrl.sv
 dv/unit/retry/tb_retry.sv
+formal/pyl_sva_retry.sv

@@ -6,3 +6,4 @@ rtl/pyl_ram_1r1w.sv
 rtl/pyl_rx_tracker.sv
 dv/tb/pyl_tb_watchdog.sv
 dv/unit/rx_tracker/tb_rx_tracker.sv
+formal/pyl_sva_rx_tracker.sv

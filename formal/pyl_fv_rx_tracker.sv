@@ -1,0 +1,304 @@
+// =============================================================================
+// pyl_fv_rx_tracker.sv : Proof harness of the receive tracker
+// =============================================================================
+
+module pyl_fv_rx_tracker
+  import pyl_pkg::*;
+(
+    input logic            clk_i,
+    input logic            link_up_i,
+    input logic            restart_i,
+    input logic            flit_valid_i,
+    input logic            flit_good_i,
+    input logic      [1:0] ftype_i,
+    input seq_t            seq_i,
+    input slot_idx_t       slots_i,
+    input slot_idx_t       first_i,
+    input logic            last_seq_valid_i,
+    input seq_t            last_seq_i,
+    input logic            nak_sent_i,
+    input logic            nak_timeout_i,
+    input logic            up_ready_i,
+    input logic            up_done_i
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam int unsigned ROWS = 4;
+  localparam int unsigned ROW_IDX_W = 2;
+  localparam int unsigned ROW_W = BEAT_W;
+  localparam int unsigned GAP = 4;
+  localparam int unsigned GAP_W = 2;
+  localparam int unsigned COUNT_W = WIN_IDX_W + 2;
+  localparam seq_t SEQ_HALF = seq_t'(SEQ_MOD / 2);
+
+  typedef logic [WIN_IDX_W-1:0] win_idx_t;
+  typedef logic [ROW_IDX_W-1:0] row_idx_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // ===========================================================================
+  // Reset and the watched sequence number
+  // ===========================================================================
+  logic rst_nq = 1'b0;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) begin
+    rst_nq <= 1'b1;
+  end
+
+  assign rst_ni = rst_nq;
+
+  // Unreset and never written, so the solver picks it once
+  seq_t watch_q;
+
+  always_ff @(posedge clk_i) begin
+    watch_q <= watch_q;
+  end
+
+  // ===========================================================================
+  // Flit with its sequence number as payload tag
+  // ===========================================================================
+
+  // The tag sits at the low end of every RAM row, so each row read back names its flit
+  rx_flit_t flit;
+
+  always_comb begin
+    flit           = '0;
+    flit.hdr.ftype = flit_type_e'(ftype_i);
+    flit.hdr.seq   = seq_i;
+    flit.hdr.slots = slots_i;
+    flit.hdr.first = first_i;
+    for (int row = 0; row < ROWS; row++) begin
+      flit.payload[row*ROW_W+:SEQ_W] = seq_i;
+    end
+  end
+
+  // ===========================================================================
+  // Unit
+  // ===========================================================================
+  seq_t     ack_seq;
+  logic     nak_valid;
+  seq_t     nak_seq;
+  credit_t  credit;
+  logic     up_valid;
+  up_flit_t up_flit;
+  logic     unused_outputs;
+  logic     nak_timer_run;
+  logic     nak_timer_restart;
+  logic     dup;
+  logic     empty;
+  logic     dup_event;
+  logic     proto_drop;
+  logic     busy;
+
+  pyl_rx_tracker u_dut (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .link_up_i          (link_up_i),
+      .restart_i          (restart_i),
+      .flit_valid_i       (flit_valid_i),
+      .flit_good_i        (flit_good_i),
+      .flit_i             (flit),
+      .last_seq_valid_i   (last_seq_valid_i),
+      .last_seq_i         (last_seq_i),
+      .nak_sent_i         (nak_sent_i),
+      .nak_timeout_i      (nak_timeout_i),
+      .nak_timer_run_o    (nak_timer_run),
+      .nak_timer_restart_o(nak_timer_restart),
+      .ack_seq_o          (ack_seq),
+      .nak_valid_o        (nak_valid),
+      .nak_seq_o          (nak_seq),
+      .credit_o           (credit),
+      .dup_o              (dup),
+      .up_valid_o         (up_valid),
+      .up_ready_i         (up_ready_i),
+      .up_flit_o          (up_flit),
+      .up_done_i          (up_done_i),
+      .empty_o            (empty),
+      .dup_event_o        (dup_event),
+      .proto_drop_o       (proto_drop),
+      .busy_o             (busy)
+  );
+
+  assign unused_outputs = ^{nak_timer_run, nak_timer_restart, nak_valid, nak_seq, dup, empty,
+                            dup_event, proto_drop, busy};
+
+  // ===========================================================================
+  // Harness state
+  // ===========================================================================
+  logic                   up_take;
+  seq_t                   up_tag;
+  logic                   arrive;
+  logic                   got;
+  seq_t                   ack_step;
+  seq_t                   watch_offset;
+  logic                   watch_passed;
+  logic                   wrap_passed;
+  logic                   write_first;
+  win_idx_t               write_index;
+  row_idx_t               write_row;
+  win_idx_t               read_index;
+  win_idx_t               free_index;
+
+  logic      [ GAP_W-1:0] gap_q;
+  logic                   restart_q;
+  logic      [       1:0] ftype_q;
+  seq_t                   seq_q;
+  slot_idx_t              slots_q;
+  slot_idx_t              first_q;
+  seq_t                   hand_q;
+  seq_t                   done_q;
+  count_t                 owed_q;
+  seq_t                   ack_q;
+  logic                   got_q;
+  logic                   handed_q;
+  logic      [WINDOW-1:0] busy_q;
+  logic                   wrote_q;
+  win_idx_t               wrote_index_q;
+  row_idx_t               wrote_row_q;
+
+  assign up_take = up_valid & up_ready_i & ~restart_i;
+  assign up_tag = up_flit.payload[SEQ_W-1:0];
+  assign arrive = flit_valid_i & flit_good_i & link_up_i & ~restart_i & (ftype_i == FLIT_PAYLOAD);
+
+  // A bypassed flit is handed over in its verdict cycle
+  assign got = got_q | (arrive & (seq_i == watch_q));
+
+  // ACK movement against the watched number and its wrap partner
+  assign ack_step = ack_seq - ack_q;
+  assign watch_offset = watch_q - ack_q;
+  assign watch_passed = ~restart_q & (watch_offset != '0) & (watch_offset <= ack_step);
+  assign wrap_passed  = ~restart_q & (seq_t'(watch_offset + SEQ_HALF) != '0)
+                      & (seq_t'(watch_offset + SEQ_HALF) <= ack_step);
+
+  // RAM ports of the unit
+  assign write_index = u_dut.ram_waddr[ROW_IDX_W+:WIN_IDX_W];
+  assign write_row = u_dut.ram_waddr[ROW_IDX_W-1:0];
+  assign write_first = u_dut.ram_we & (write_row == '0);
+  assign read_index = u_dut.ram_raddr[ROW_IDX_W+:WIN_IDX_W];
+  assign free_index = done_q[WIN_IDX_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q         <= GAP_W'(GAP - 1);
+      restart_q     <= 1'b0;
+      hand_q        <= '0;
+      done_q        <= '0;
+      owed_q        <= '0;
+      ack_q         <= seq_t'(SEQ_MOD - 1);
+      got_q         <= 1'b0;
+      handed_q      <= 1'b0;
+      busy_q        <= '0;
+      wrote_q       <= 1'b0;
+      wrote_index_q <= '0;
+      wrote_row_q   <= '0;
+    end else begin
+      if (flit_valid_i) begin
+        gap_q <= '0;
+      end else if (gap_q != GAP_W'(GAP - 1)) begin
+        gap_q <= gap_q + 1'b1;
+      end
+      restart_q     <= restart_i;
+      ack_q         <= ack_seq;
+      wrote_q       <= u_dut.ram_we & ~restart_i;
+      wrote_index_q <= write_index;
+      wrote_row_q   <= write_row;
+
+      if (restart_i) begin
+        hand_q   <= '0;
+        done_q   <= '0;
+        owed_q   <= '0;
+        got_q    <= 1'b0;
+        handed_q <= 1'b0;
+        busy_q   <= '0;
+      end else begin
+        hand_q <= hand_q + seq_t'(up_take);
+        done_q <= done_q + seq_t'(up_done_i);
+        owed_q <= owed_q + count_t'(up_take) - count_t'(up_done_i);
+
+        // Watched number received, handed over, forgotten half a space later
+        if (wrap_passed) begin
+          got_q    <= 1'b0;
+          handed_q <= 1'b0;
+        end
+        if (arrive && (seq_i == watch_q)) begin
+          got_q <= 1'b1;
+        end
+        if (up_take && (up_tag == watch_q)) begin
+          handed_q <= 1'b1;
+        end
+
+        // Entries between their first write and the unpacker's done
+        if (up_done_i) begin
+          busy_q[free_index] <= 1'b0;
+        end
+        if (write_first) begin
+          busy_q[write_index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Flit fields as last seen, for the stability assumption
+  always_ff @(posedge clk_i) begin
+    ftype_q <= ftype_i;
+    seq_q   <= seq_i;
+    slots_q <= slots_i;
+    first_q <= first_i;
+  end
+
+  // ===========================================================================
+  // Assumptions
+  // ===========================================================================
+  always_comb begin
+    if (rst_ni) begin
+      // Decoder holds the flit between verdicts, verdicts at least four cycles apart
+      assume (flit_valid_i || ({ftype_i, seq_i, slots_i, first_i}
+                               == {ftype_q, seq_q, slots_q, first_q}));
+      assume (!flit_valid_i || (gap_q == GAP_W'(GAP - 1)));
+
+      // Restart is a pulse, done only for a flit handed over
+      assume (!(restart_i && restart_q));
+      assume (!up_done_i || (owed_q != '0));
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+  always_comb begin
+    if (rst_ni) begin
+      // Hand-off in sequence order, of received flits, each once, with its own data
+      ap_up_order : assert (!up_take || (up_tag == hand_q));
+      ap_up_rows :
+      assert (!up_take || ((up_flit.payload[1*ROW_W+:SEQ_W] == up_tag)
+                                    && (up_flit.payload[2*ROW_W+:SEQ_W] == up_tag)
+                                    && (up_flit.payload[3*ROW_W+:SEQ_W] == up_tag)));
+      ap_up_received : assert (!(up_take && (up_tag == watch_q)) || got);
+      ap_up_once : assert (!(up_take && (up_tag == watch_q)) || !handed_q);
+
+      // ACK steps forward by at most a window and only over received flits
+      ap_ack_forward : assert (restart_q || (ack_step <= seq_t'(WINDOW)));
+      ap_ack_received : assert (!watch_passed || got_q);
+
+      // Credit counts exactly the flits done, never more than those handed over
+      ap_credit_done : assert (credit == done_q[CREDIT_W-1:0]);
+      ap_credit_bound : assert (credit_t'(hand_q[CREDIT_W-1:0] - credit) <= credit_t'(WINDOW));
+
+      // A held entry is neither overwritten nor read once freed
+      ap_write_free : assert (!write_first || !busy_q[write_index]);
+      ap_write_rows :
+      assert (!u_dut.ram_we || write_first
+                              || (wrote_q && (write_index == wrote_index_q)
+                                  && (write_row == row_idx_t'(wrote_row_q + 1'b1))));
+      ap_read_held : assert (!u_dut.ram_re || busy_q[read_index]);
+
+      // Reached cases
+      cp_hand_buffered : cover (up_take && u_dut.stage_valid_q);
+      cp_ack_run : cover (!restart_q && (ack_step > seq_t'(1)));
+      cp_all_owed : cover (owed_q == count_t'(WINDOW));
+    end
+  end
+
+endmodule
