@@ -614,7 +614,9 @@ again and changes nothing else: the end neither switches its transmitter again
 nor drops its own request. When both ends request different widths at once,
 the narrower wins: an end that receives a new request narrower than its own
 outstanding one drops its own and answers; an end that receives a new request
-wider than its own outstanding one ignores it. Two requests for the same width
+wider than its own outstanding one ignores it and forgets the tag of the request it answered
+last, so that the peer's next request is never taken for a repeat. Two
+requests for the same width
 are both acknowledged. A write of ``CTRL.TARGET_WIDTH`` while a request is
 outstanding is held, and when the request completes a new request is sent if
 the held target differs from the width in force. A request dropped because a

@@ -162,8 +162,9 @@ module pyl_fv_retry
   seq_t    ack_delta;
   logic    retire;
   credit_t sent_now;
-  credit_t used_new;
   logic    credit_accept;
+  logic    credit_fwd;
+  logic    credit_back;
   seq_t    nak_delta;
   logic    nak_live;
 
@@ -171,8 +172,10 @@ module pyl_fv_retry
   assign ack_delta = ack_seq_i - oldest_q;
   assign retire = ack_valid_i & (ack_delta < seq_t'(unacked));
   assign sent_now = sent_q + credit_t'(vis_new);
-  assign used_new = sent_now - credit_count_i;
-  assign credit_accept = credit_valid_i & (used_new <= credit_t'(CREDITS_INIT));
+  // A returned count is taken only when it moves forward, up to the flits sent
+  assign credit_fwd    = credit_t'(credit_count_i - returned_q) <= credit_t'(sent_now - returned_q);
+  assign credit_back   = credit_t'(returned_q - credit_count_i) <= credit_t'(CREDITS_INIT);
+  assign credit_accept = credit_valid_i & credit_fwd;
   assign nak_delta = nak_seq_i - oldest_q;
   assign nak_live      = nak_valid_i & (nak_delta < seq_t'(unacked))
                        & ~(retire & (nak_delta <= ack_delta));
@@ -284,9 +287,11 @@ module pyl_fv_retry
       assume (!flit_wait_q || (flit_valid_i && (slots_i == slots_q) && (first_i == first_q)));
 
 `ifndef PYL_FV_ANY_CREDIT
-      // An accepted credit count only moves forward, as a correct peer's does
-      assume (!credit_accept || (credit_t'(credit_count_i - returned_q)
-                                 <= credit_t'(sent_now - returned_q)));
+      // A correct peer's count only moves forward
+      assume (!credit_valid_i || credit_fwd);
+`else
+      // Any count that is not ahead of the flits on the port, backward ones included
+      assume (!credit_valid_i || credit_fwd || credit_back);
 `endif
 
       // Restart and retrain replay are pulses

@@ -65,8 +65,20 @@ module pyl_pwr_mgr_width
   rsp_state_e rsp_state_d;
   width_e     req_width_q;
   width_e     req_width_d;
+  logic       req_tag_q;
+  logic       req_tag_d;
+  logic       held_q;
+  logic       held_d;
   width_e     rsp_width_q;
   width_e     rsp_width_d;
+  logic       rsp_tag_q;
+  logic       rsp_tag_d;
+  logic       rsp_switch_q;
+  logic       rsp_switch_d;
+  logic       answered_q;
+  logic       answered_d;
+  logic       answered_tag_q;
+  logic       answered_tag_d;
   width_e     tx_width_q;
   width_e     tx_width_d;
   logic       start_q;
@@ -76,7 +88,15 @@ module pyl_pwr_mgr_width
 
   logic       rx_req;
   logic       rx_ack;
+  logic       rx_tag;
   width_e     rx_width;
+  logic       outstanding;
+  logic       repeat_req;
+  logic       wider_req;
+  logic       narrower_req;
+  logic       take_req;
+  logic       drop_own;
+  logic       complete;
   logic       req_lanes_ready;
   logic       rsp_lanes_ready;
   logic       ack_in_header;
@@ -85,22 +105,30 @@ module pyl_pwr_mgr_width
   // ===========================================================================
   // Message decode
   // ===========================================================================
-  // REQ_X8/ACK_X8 end in 01, x4 in 10, x2 in 11, so the width is 3 minus that
-  assign rx_req   = pmsg_rx_valid_i && link_up_i && pmsg_rx_i[3:2] == 2'b00
-                 && pmsg_rx_i[1:0] != 2'b00;
-  assign rx_ack   = pmsg_rx_valid_i && link_up_i && pmsg_rx_i[3:2] == 2'b01
-                 && pmsg_rx_i[1:0] != 2'b00;
-  assign rx_width = width_e'(2'd3 - pmsg_rx_i[1:0]);
+  // Acknowledge codes are the only ones with bit 2 set and a width in bits 1:0
+  assign rx_req   = pmsg_rx_valid_i && link_up_i && pmsg_is_req(pmsg_rx_i);
+  assign rx_ack   = pmsg_rx_valid_i && link_up_i && pmsg_rx_i[2] && pmsg_rx_i[1:0] != 2'b00;
+  assign rx_tag   = pmsg_tag(pmsg_rx_i);
+  assign rx_width = pmsg_width(pmsg_rx_i);
 
   logic unused_fields;
   assign unused_fields = ^{sent_hdr_i.slots, sent_hdr_i.first, sent_hdr_i.credit, sent_hdr_i.nak,
                            sent_hdr_i.ack, sent_hdr_i.seq};
 
+  assign outstanding = ini_state_q != INI_IDLE;
+  assign repeat_req = answered_q && rx_tag == answered_tag_q;
+  assign wider_req = outstanding && rx_width > req_width_q;
+  assign narrower_req = outstanding && rx_width < req_width_q;
+  assign take_req = rx_req && rsp_state_q == RSP_IDLE;
+  assign drop_own = take_req && !repeat_req && narrower_req;
+
+  assign complete = rx_ack && outstanding && rx_width == req_width_q && rx_tag == req_tag_q;
+
   assign req_lanes_ready = (lane_ready_i & width_lanes(req_width_q)) == width_lanes(req_width_q);
   assign rsp_lanes_ready = (lane_ready_i & width_lanes(rsp_width_q)) == width_lanes(rsp_width_q);
   assign ack_in_header   = sent_valid_i && sent_hdr_i.ftype != FLIT_INIT
                         && sent_hdr_i.pmsg == pmsg_ack(
-      rsp_width_q
+      rsp_width_q, rsp_tag_q
   );
 
   // ===========================================================================
@@ -119,25 +147,36 @@ module pyl_pwr_mgr_width
   // Next state
   // ===========================================================================
   always_comb begin
-    ini_state_d = ini_state_q;
-    rsp_state_d = rsp_state_q;
-    req_width_d = req_width_q;
-    rsp_width_d = rsp_width_q;
-    tx_width_d  = tx_width_q;
-    start_d     = start_q;
-    ack_seen_d  = ack_seen_q;
+    ini_state_d    = ini_state_q;
+    rsp_state_d    = rsp_state_q;
+    req_width_d    = req_width_q;
+    req_tag_d      = req_tag_q;
+    held_d         = held_q;
+    rsp_width_d    = rsp_width_q;
+    rsp_tag_d      = rsp_tag_q;
+    rsp_switch_d   = rsp_switch_q;
+    answered_d     = answered_q;
+    answered_tag_d = answered_tag_q;
+    tx_width_d     = tx_width_q;
+    start_d        = start_q;
+    ack_seen_d     = ack_seen_q;
 
-    // Initiator
+    // Initiator, a repeat keeps its tag
     unique case (ini_state_q)
       INI_LANES: if (req_lanes_ready) ini_state_d = INI_SEND;
-      INI_SEND:  if (msg_done_i && msg_code_i == pmsg_req(req_width_q)) ini_state_d = INI_WAIT;
+      INI_SEND: begin
+        if (msg_done_i && msg_code_i == pmsg_req(req_width_q, req_tag_q)) ini_state_d = INI_WAIT;
+      end
       INI_WAIT:  if (timeout) ini_state_d = INI_LANES;
       default:   ;
     endcase
 
-    if (rx_ack && ini_state_q != INI_IDLE && rx_width == req_width_q) begin
+    // Held write goes out as a new request once the width is in force
+    if (complete) begin
       tx_width_d  = req_width_q;
       ini_state_d = INI_IDLE;
+      held_d      = 1'b0;
+      if (held_q) start_d = 1'b1;
     end
 
     // Responder
@@ -145,7 +184,14 @@ module pyl_pwr_mgr_width
       RSP_LANES: if (rsp_lanes_ready) rsp_state_d = RSP_SEND;
       RSP_SEND: begin
         if (ack_in_header) ack_seen_d = 1'b1;
-        if (msg_done_i && msg_code_i == pmsg_ack(rsp_width_q)) rsp_state_d = RSP_SWITCH;
+        if (msg_done_i && msg_code_i == pmsg_ack(rsp_width_q, rsp_tag_q)) begin
+          if (rsp_switch_q) begin
+            rsp_state_d = RSP_SWITCH;
+          end else begin
+            rsp_state_d = RSP_IDLE;
+            ack_seen_d  = 1'b0;
+          end
+        end
       end
       RSP_SWITCH: begin
         if (ack_seen_q || ack_in_header) begin
@@ -157,32 +203,54 @@ module pyl_pwr_mgr_width
       default:   ;
     endcase
 
-    // Requests that meet, the narrower one wins
-    if (rx_req && !(ini_state_q != INI_IDLE && rx_width > req_width_q)) begin
-      if (ini_state_q != INI_IDLE && rx_width < req_width_q) begin
-        ini_state_d = INI_IDLE;
-      end
-      if (rsp_state_q == RSP_IDLE || rsp_state_q == RSP_LANES) begin
-        rsp_state_d = RSP_LANES;
-        rsp_width_d = rx_width;
+    // Received requests, taken only by an idle responder since the peer holds one at a time.
+    // An ignored request clears the answered tag, because the peer drops it and its next
+    // request carries the tag that was answered last.
+    if (take_req) begin
+      if (repeat_req) begin
+        rsp_state_d  = RSP_LANES;
+        rsp_width_d  = rx_width;
+        rsp_tag_d    = rx_tag;
+        rsp_switch_d = 1'b0;
+      end else if (wider_req) begin
+        answered_d = 1'b0;
+      end else begin
+        if (drop_own) begin
+          ini_state_d = INI_IDLE;
+          held_d      = 1'b0;
+          start_d     = 1'b0;
+        end
+        rsp_state_d    = RSP_LANES;
+        rsp_width_d    = rx_width;
+        rsp_tag_d      = rx_tag;
+        rsp_switch_d   = 1'b1;
+        answered_d     = 1'b1;
+        answered_tag_d = rx_tag;
       end
     end
 
-    // New request after link-up or a TARGET_WIDTH write
-    if (start_q && start_allow_i) begin
+    // New request after link-up or a TARGET_WIDTH write, held while one is outstanding
+    if (start_q && start_allow_i && rsp_state_q == RSP_IDLE) begin
       start_d = 1'b0;
-      if (ini_state_q == INI_IDLE ? target_width_i != tx_width_q
-                                  : target_width_i != req_width_q) begin
+      if (complete) begin
+        start_d = 1'b1;
+      end else if (outstanding) begin
+        held_d = !drop_own;
+      end else if (target_width_i != tx_width_q) begin
         ini_state_d = INI_LANES;
         req_width_d = target_width_i;
+        req_tag_d   = !req_tag_q;
       end
     end
     if (link_up_event_i || target_width_wr_i) start_d = 1'b1;
 
-    // Link down
+    // Link down, the first request after link-up carries tag 0
     if (!link_up_i) begin
       ini_state_d = INI_IDLE;
       rsp_state_d = RSP_IDLE;
+      req_tag_d   = 1'b1;
+      held_d      = 1'b0;
+      answered_d  = 1'b0;
       tx_width_d  = WIDTH_X2;
       start_d     = 1'b0;
       ack_seen_d  = 1'b0;
@@ -191,21 +259,33 @@ module pyl_pwr_mgr_width
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ini_state_q <= INI_IDLE;
-      rsp_state_q <= RSP_IDLE;
-      req_width_q <= WIDTH_X2;
-      rsp_width_q <= WIDTH_X2;
-      tx_width_q  <= WIDTH_X2;
-      start_q     <= 1'b0;
-      ack_seen_q  <= 1'b0;
+      ini_state_q    <= INI_IDLE;
+      rsp_state_q    <= RSP_IDLE;
+      req_width_q    <= WIDTH_X2;
+      req_tag_q      <= 1'b1;
+      held_q         <= 1'b0;
+      rsp_width_q    <= WIDTH_X2;
+      rsp_tag_q      <= 1'b0;
+      rsp_switch_q   <= 1'b0;
+      answered_q     <= 1'b0;
+      answered_tag_q <= 1'b0;
+      tx_width_q     <= WIDTH_X2;
+      start_q        <= 1'b0;
+      ack_seen_q     <= 1'b0;
     end else begin
-      ini_state_q <= ini_state_d;
-      rsp_state_q <= rsp_state_d;
-      req_width_q <= req_width_d;
-      rsp_width_q <= rsp_width_d;
-      tx_width_q  <= tx_width_d;
-      start_q     <= start_d;
-      ack_seen_q  <= ack_seen_d;
+      ini_state_q    <= ini_state_d;
+      rsp_state_q    <= rsp_state_d;
+      req_width_q    <= req_width_d;
+      req_tag_q      <= req_tag_d;
+      held_q         <= held_d;
+      rsp_width_q    <= rsp_width_d;
+      rsp_tag_q      <= rsp_tag_d;
+      rsp_switch_q   <= rsp_switch_d;
+      answered_q     <= answered_d;
+      answered_tag_q <= answered_tag_d;
+      tx_width_q     <= tx_width_d;
+      start_q        <= start_d;
+      ack_seen_q     <= ack_seen_d;
     end
   end
 
@@ -213,15 +293,15 @@ module pyl_pwr_mgr_width
   // Outputs
   // ===========================================================================
   assign req_valid_o = ini_state_q == INI_SEND;
-  assign req_code_o  = pmsg_req(req_width_q);
+  assign req_code_o  = pmsg_req(req_width_q, req_tag_q);
   assign ack_valid_o = rsp_state_q == RSP_SEND;
-  assign ack_code_o  = pmsg_ack(rsp_width_q);
+  assign ack_code_o  = pmsg_ack(rsp_width_q, rsp_tag_q);
   assign tx_width_o  = tx_width_q;
-  assign busy_o      = start_q || ini_state_q != INI_IDLE || rsp_state_q != RSP_IDLE;
+  assign busy_o      = start_q || outstanding || rsp_state_q != RSP_IDLE;
 
   always_comb begin
     lanes_o = '0;
-    if (ini_state_q != INI_IDLE) lanes_o |= width_lanes(req_width_q);
+    if (outstanding) lanes_o |= width_lanes(req_width_q);
     if (rsp_state_q != RSP_IDLE) lanes_o |= width_lanes(rsp_width_q);
   end
 
@@ -233,8 +313,16 @@ module pyl_pwr_mgr_width
   `PYL_ASSERT(a_req_lanes_ready, $rose(req_valid_o) |-> $past(req_lanes_ready))
   `PYL_ASSERT(a_ack_lanes_ready, $rose(ack_valid_o) |-> $past(rsp_lanes_ready))
   `PYL_ASSERT(a_down_x2, !link_up_i |=> tx_width_q == WIDTH_X2)
-  `PYL_COVER(c_crossing_narrower, rx_req && ini_state_q != INI_IDLE && rx_width < req_width_q)
-  `PYL_COVER(c_crossing_wider, rx_req && ini_state_q != INI_IDLE && rx_width > req_width_q)
+  `PYL_ASSERT(a_held_outstanding, held_q |-> outstanding)
+  `PYL_ASSERT(a_repeat_keeps_width,
+              ack_valid_o && !rsp_switch_q && !complete && link_up_i |-> tx_width_d == tx_width_q)
+  `PYL_ASSERT(a_tag_new_request, $changed(req_tag_q) |-> $past(!outstanding || !link_up_i))
+  `PYL_COVER(c_crossing_narrower, drop_own)
+  `PYL_COVER(c_crossing_wider, take_req && !repeat_req && wider_req)
+  `PYL_COVER(c_repeat_answered, take_req && repeat_req && outstanding)
+  `PYL_COVER(c_held_discarded, drop_own && held_q)
+  `PYL_COVER(c_stale_ack, rx_ack && !complete)
+  `PYL_COVER(c_held_issued, complete && held_q)
   `PYL_COVER(c_timeout_repeat, timeout)
 
 endmodule

@@ -215,15 +215,25 @@ module tb_pwr_mgr;
   endfunction
 
   function automatic logic is_req(logic [3:0] code);
-    is_req = code inside {PMSG_REQ_X8, PMSG_REQ_X4, PMSG_REQ_X2};
+    is_req = pmsg_is_req(code);
   endfunction
 
   function automatic logic is_ack(logic [3:0] code);
-    is_ack = code inside {PMSG_ACK_X8, PMSG_ACK_X4, PMSG_ACK_X2};
+    is_ack = code inside {PMSG_ACK_X8, PMSG_ACK_X4, PMSG_ACK_X2, PMSG_ACK1_X8, PMSG_ACK1_X4,
+                          PMSG_ACK1_X2};
   endfunction
 
   function automatic width_e code_width(logic [3:0] code);
-    code_width = width_e'(2'd3 - code[1:0]);
+    code_width = pmsg_width(code);
+  endfunction
+
+  // Width messages sent by an end, both tags
+  function automatic int unsigned n_req(int e, width_e width);
+    n_req = n_sent_pmsg[e][pmsg_req(width, 1'b0)] + n_sent_pmsg[e][pmsg_req(width, 1'b1)];
+  endfunction
+
+  function automatic int unsigned n_ack(int e, width_e width);
+    n_ack = n_sent_pmsg[e][pmsg_ack(width, 1'b0)] + n_sent_pmsg[e][pmsg_ack(width, 1'b1)];
   endfunction
 
   // ===========================================================================
@@ -239,6 +249,7 @@ module tb_pwr_mgr;
   int unsigned       ack_count   [ENDS];
   logic              pmsg_rx_next[ENDS];
   logic        [3:0] pmsg_rx_code[ENDS];
+  logic        [3:0] inject_code [ENDS];
 
   task automatic model_reset(int e);
     tx_left[e]      = 0;
@@ -248,6 +259,7 @@ module tb_pwr_mgr;
     ack_wait[e]     = 0;
     ack_count[e]    = 0;
     pmsg_rx_next[e] = 1'b0;
+    inject_code[e]  = PMSG_NONE;
     in_standby[e]   = 1'b0;
     for (int l = 0; l < LANES; l++) ready_count[e][l] = 0;
     tx_width_cur[e]  <= WIDTH_X2;
@@ -386,6 +398,13 @@ module tb_pwr_mgr;
           rx_busy_wait[e] = 12;
         end
       end
+    end
+
+    // Power message of a control flit that the test puts in, in a cycle with no other
+    if (inject_code[e] != PMSG_NONE && !pmsg_rx_next[e] && link_up[e]) begin
+      pmsg_rx_next[e] = 1'b1;
+      pmsg_rx_code[e] = inject_code[e];
+      inject_code[e]  = PMSG_NONE;
     end
   endtask
 
@@ -653,7 +672,7 @@ module tb_pwr_mgr;
     // Widening waits for the slow lanes of the initiator
     write_target(0, WIDTH_X8);
     wait_width(WIDTH_X8, 4 * WIDTH_TIMEOUT, "x2 to x8");
-    if (last_pmsg_at[0][PMSG_REQ_X8] == 0) fail("no REQ_X8 from end 0");
+    if (n_req(0, WIDTH_X8) < 2) fail("no REQ_X8 from end 0 after the link-up request");
     check_lanes(WIDTH_X8);
 
     // Initiated by the fast end, the slow end answers once its lanes are ready
@@ -701,8 +720,7 @@ module tb_pwr_mgr;
     join
     wait_width(WIDTH_X2, 4 * WIDTH_TIMEOUT, "crossing x4 and x2");
     wait_cycles(3 * WIDTH_TIMEOUT);
-    if (n_sent_pmsg[0][PMSG_REQ_X4] != 1)
-      fail($sformatf("end 0 sent REQ_X4 %0d times", n_sent_pmsg[0][PMSG_REQ_X4]));
+    if (n_req(0, WIDTH_X4) != 1) fail($sformatf("end 0 sent REQ_X4 %0d times", n_req(0, WIDTH_X4)));
     if (tx_width_cur[0] != WIDTH_X2 || tx_width_cur[1] != WIDTH_X2) fail("crossing did not settle");
 
     // The same width from both ends
@@ -733,11 +751,11 @@ module tb_pwr_mgr;
     // Lost request, repeated after the width timeout
     drop_req[0] = 1;
     write_target(0, WIDTH_X2);
-    while (n_sent_pmsg[0][PMSG_REQ_X2] == 0) tick();
-    first = last_pmsg_at[0][PMSG_REQ_X2];
+    while (n_sent_pmsg[0][PMSG_REQ1_X2] == 0) tick();
+    first = last_pmsg_at[0][PMSG_REQ1_X2];
     wait_width(WIDTH_X2, 4 * WIDTH_TIMEOUT, "lost request");
-    if (n_sent_pmsg[0][PMSG_REQ_X2] != 2) fail("lost request not repeated once");
-    if (last_pmsg_at[0][PMSG_REQ_X2] - first < WIDTH_TIMEOUT)
+    if (n_sent_pmsg[0][PMSG_REQ1_X2] != 2) fail("lost request not repeated once with tag 1");
+    if (last_pmsg_at[0][PMSG_REQ1_X2] - first < WIDTH_TIMEOUT)
       fail("request repeated before the width timeout");
 
     // Lost acknowledge, the repeated request is acknowledged again
@@ -745,9 +763,158 @@ module tb_pwr_mgr;
     write_target(0, WIDTH_X4);
     wait_width(WIDTH_X4, 4 * WIDTH_TIMEOUT, "lost acknowledge");
     wait_cycles(3);
-    if (n_sent_pmsg[1][PMSG_ACK_X4] != 2) fail("acknowledge not repeated");
+    if (n_sent_pmsg[1][PMSG_ACK_X4] != 2) fail("acknowledge not repeated with tag 0");
     if (n_width[0] != 3 || n_width[1] != 3)
       fail($sformatf("width events %0d and %0d after the lost messages", n_width[0], n_width[1]));
+  endtask
+
+  // Width counterexamples of the model check
+  task automatic test_width_replaced();
+    int unsigned start;
+    cfg[0].target_width = WIDTH_X2;
+    cfg[1].target_width = WIDTH_X2;
+    wait_up(quiet_time[1] + 6 * INIT_PERIOD + 8 * CHANNEL_DELAY, "bring-up at x2");
+    traffic[0] <= 1'b1;
+    traffic[1] <= 1'b1;
+    wait_cycles(2 * WIDTH_TIMEOUT);
+    for (int e = 0; e < ENDS; e++) begin
+      if (n_req(e, WIDTH_X8) + n_req(e, WIDTH_X4) + n_req(e, WIDTH_X2) != 0)
+        fail($sformatf("end %0d requests a width at link-up with the target at x2", e));
+      if (tx_width_cur[e] != WIDTH_X2 || status[e].width_busy)
+        fail($sformatf("end %0d not settled at x2", e));
+    end
+
+    // x4 requested, target back to x2 before the acknowledge
+    write_target(0, WIDTH_X4);
+    start = cycle;
+    while (n_sent_pmsg[0][PMSG_REQ_X4] == 0) begin
+      tick();
+      if (cycle - start > WIDTH_TIMEOUT) fail("no REQ_X4 with tag 0 from end 0");
+    end
+    write_target(0, WIDTH_X2);
+    if (n_ack(1, WIDTH_X4) != 0) fail("ACK_X4 sent before the second write");
+
+    // x4 completes first, then the held x2 goes out with the next tag
+    start = cycle;
+    while (n_sent_pmsg[1][PMSG_ACK1_X2] == 0) begin
+      tick();
+      if (cycle - start > 4 * WIDTH_TIMEOUT) fail("no ACK1_X2 from end 1");
+    end
+    wait_width(WIDTH_X2, 4 * WIDTH_TIMEOUT, "held x2");
+    check_lanes(WIDTH_X2);
+    if (n_sent_pmsg[0][PMSG_REQ_X4] != 1 || n_sent_pmsg[0][PMSG_REQ1_X4] != 0)
+      fail("the x4 request was repeated or replaced");
+    if (n_sent_pmsg[1][PMSG_ACK_X4] != 1) fail("end 1 did not acknowledge x4 once");
+    if (n_sent_pmsg[0][PMSG_REQ1_X2] != 1 || n_sent_pmsg[0][PMSG_REQ_X2] != 0)
+      fail("end 0 did not request x2 once with tag 1");
+    if (last_pmsg_at[0][PMSG_REQ1_X2] < last_pmsg_at[1][PMSG_ACK_X4] + CHANNEL_DELAY)
+      fail("x2 requested before ACK_X4 arrived");
+    for (int e = 0; e < ENDS; e++) begin
+      if (n_width[e] != 2)
+        fail($sformatf("end %0d width events %0d, expected x4 then x2", e, n_width[e]));
+    end
+  endtask
+
+  task automatic test_width_late_repeat();
+    int unsigned start;
+    bring_up();
+    traffic[0] <= 1'b1;
+    traffic[1] <= 1'b1;
+    wait_width(WIDTH_X8, 100, "link-up at x8");
+
+    // The first acknowledge is lost, so end 1 repeats its x2 request
+    drop_ack[0] = 1;
+    write_target(1, WIDTH_X2);
+    start = cycle;
+    while (n_sent_pmsg[1][PMSG_REQ1_X2] < 2) begin
+      tick();
+      if (cycle - start > 2 * WIDTH_TIMEOUT) fail("end 1 did not repeat REQ1_X2");
+    end
+    if (tx_width_set[0] != WIDTH_X2 || n_sent_pmsg[0][PMSG_ACK1_X2] != 1)
+      fail("end 0 not at x2 when the repeat leaves");
+
+    // End 0 asks for x4 with the repeat still in flight
+    write_target(0, WIDTH_X4);
+    wait_width(WIDTH_X4, 6 * WIDTH_TIMEOUT, "late repeat");
+    check_lanes(WIDTH_X4);
+    if (n_sent_pmsg[0][PMSG_ACK1_X2] != 2) fail("end 0 did not acknowledge the repeat again");
+    if (n_req(0, WIDTH_X2) != 0 || n_ack(0, WIDTH_X4) != 0) fail("end 0 dropped its request");
+    if (n_sent_pmsg[0][PMSG_REQ1_X4] == 0 || n_sent_pmsg[0][PMSG_REQ_X4] != 0)
+      fail("end 0 did not keep REQ1_X4");
+    if (n_sent_pmsg[1][PMSG_ACK1_X4] == 0) fail("end 1 did not answer ACK1_X4");
+    for (int e = 0; e < ENDS; e++) begin
+      if (n_width[e] != 3)
+        fail($sformatf("end %0d width events %0d, expected x8, x2, x4", e, n_width[e]));
+    end
+  endtask
+
+  // Acknowledges that do not match the outstanding request
+  task automatic test_stale_ack();
+    int unsigned start;
+    bring_up();
+    traffic[0] <= 1'b1;
+    traffic[1] <= 1'b1;
+    wait_width(WIDTH_X8, 100, "link-up at x8");
+
+    write_target(0, WIDTH_X4);
+    start = cycle;
+    while (n_sent_pmsg[0][PMSG_REQ1_X4] == 0) begin
+      tick();
+      if (cycle - start > WIDTH_TIMEOUT) fail("no REQ1_X4 from end 0");
+    end
+
+    // Wrong tag, then wrong width, both ahead of the real acknowledge
+    inject_code[0] = PMSG_ACK_X4;
+    wait_cycles(2);
+    inject_code[0] = PMSG_ACK1_X2;
+    wait_cycles(2);
+    if (inject_code[0] != PMSG_NONE) fail("stale acknowledge not delivered");
+    while (tx_width_set[0] == WIDTH_X8) begin
+      tick();
+      if (cycle - start > 4 * WIDTH_TIMEOUT) fail("x4 never completes");
+    end
+    if (n_sent_pmsg[1][PMSG_ACK1_X4] == 0 || cycle < last_pmsg_at[1][PMSG_ACK1_X4] + CHANNEL_DELAY)
+      fail("end 0 switched before ACK1_X4 arrived");
+    if (tx_width_set[0] != WIDTH_X4) fail("end 0 switched to a width it did not request");
+    wait_width(WIDTH_X4, 4 * WIDTH_TIMEOUT, "x4 after stale acknowledges");
+
+    // An acknowledge with none outstanding, its tag and width those of the completed request
+    inject_code[0] = PMSG_ACK1_X4;
+    wait_cycles(2);
+    inject_code[0] = PMSG_ACK_X2;
+    wait_cycles(2 * WIDTH_TIMEOUT);
+    if (tx_width_set[0] != WIDTH_X4 || status[0].width_busy)
+      fail("acknowledge with none outstanding changed end 0");
+    check_lanes(WIDTH_X4);
+    for (int e = 0; e < ENDS; e++) begin
+      if (n_width[e] != 2) fail($sformatf("end %0d width events %0d", e, n_width[e]));
+    end
+  endtask
+
+  // The tag of a request ignored as wider is not taken for a repeat of an older one
+  task automatic test_tag_after_ignore();
+    bring_up();
+    traffic[0] <= 1'b1;
+    traffic[1] <= 1'b1;
+    wait_width(WIDTH_X8, 100, "link-up at x8");
+
+    fork
+      write_target(0, WIDTH_X2);
+      write_target(1, WIDTH_X4);
+    join
+    wait_width(WIDTH_X2, 4 * WIDTH_TIMEOUT, "crossing x2 and x4");
+    if (n_sent_pmsg[1][PMSG_REQ1_X4] != 1 || n_ack(0, WIDTH_X4) != 0)
+      fail("end 0 answered the wider request");
+
+    // Tag 0 again from end 1, as in its link-up request
+    write_target(1, WIDTH_X8);
+    wait_width(WIDTH_X8, 4 * WIDTH_TIMEOUT, "x8 after the ignored request");
+    check_lanes(WIDTH_X8);
+    if (n_sent_pmsg[1][PMSG_REQ_X8] != 2 || n_sent_pmsg[0][PMSG_ACK_X8] != 2)
+      fail("REQ_X8 of end 1 not answered as a new request");
+    for (int e = 0; e < ENDS; e++) begin
+      if (n_width[e] != 3) fail($sformatf("end %0d width events %0d", e, n_width[e]));
+    end
   endtask
 
   // Own retrain sends RETRAIN, the peer retrains without sending it
@@ -1060,6 +1227,7 @@ module tb_pwr_mgr;
       sent_hdr[e]           = '0;
       pmsg_rx[e]            = '0;
       pmsg_rx_code[e]       = '0;
+      inject_code[e]        = PMSG_NONE;
       n_link_up[e]          = 0;
       n_restart[e]          = 0;
       n_retrain[e]          = 0;
@@ -1096,6 +1264,10 @@ module tb_pwr_mgr;
       "pwr_width":                            test_width();
       "pwr_crossing":                         test_crossing();
       "pwr_timeout":                          test_timeout();
+      "pwr_width_replaced":                   test_width_replaced();
+      "pwr_width_late_repeat":                test_width_late_repeat();
+      "pwr_stale_ack":                        test_stale_ack();
+      "pwr_tag_after_ignore":                 test_tag_after_ignore();
       "pwr_retrain":                          test_retrain();
       "pwr_standby":                          test_standby();
       "pwr_standby_race":                     test_standby_race();

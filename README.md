@@ -53,7 +53,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang and Python 3 with
 the `reedsolo` package. The test command is:
 
 ```
-make lint elab test mutants
+make lint elab test coverage formal mutants
 ```
 
 `make test` writes the FEC and CRC vector files with `dv/scripts/gen_vectors.py`
