@@ -1,0 +1,192 @@
+.. =============================================================================
+.. verification_plan.rst : Poissy-LL verification plan and known issues
+.. =============================================================================
+
+==============================
+Poissy-LL Verification Plan
+==============================
+
+1 Approach
+==========
+
+The design is verified in Verilator with module-based SystemVerilog benches,
+tasks and bus-functional models, with assertions on and the design started
+from a random initial state. Expected values come from two sources written from
+the Poissy-LL Interface Specification alone: a transaction-level reference
+model with a message face (the scoreboard of the two-instance bench) and a flit
+face (the peer of the single-instance bench), and the Python vector generator,
+which draws CRCs from zlib and Reed-Solomon codewords and corrections from
+reedsolo. Every run is on a fixed seed and ends with a PASS or FAIL line, and a
+cycle watchdog fails a run that hangs.
+
+``make test`` writes the vectors, builds each bench folder and runs every line
+of its ``tests.txt``. Runs listed in ``dv/known_failures.txt`` are built and
+run, but their failure does not fail the suite (section 5).
+
+2 Benches
+=========
+
+The benches are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Bench
+     - Content
+   * - ``dv/unit/tx_encoder``
+     - Every clean and single-error vector through the encoder, with random
+       and heavy backpressure and a reset in mid-traffic
+   * - ``dv/unit/rx_decoder``
+     - Every vector through the receive lanes and the decoder at x8, x4 and
+       x2: verdict, per-codeword correction, uncorrectable and CRC-failure
+       events, corrected header and payload, and the verdict latency
+   * - ``dv/unit/lane``
+     - Transmit to receive lanes at every width, back-to-back flits, width
+       changes between flits, gaps, lanes off, invalid patterns and pattern
+       changes inside a flit
+   * - ``dv/unit/packer``
+     - Packer and unpacker back to back: random messages, malformed messages,
+       throughput, latency, reset in mid-traffic, first-offset mismatches and
+       restarts, on gated clocks
+   * - ``dv/unit/retry``
+     - Retry controller and link-control scheduler against a lossy peer:
+       flit selection, window, credit, NAK, replay timeout, escalation,
+       retrain replay, sequence wrap, bad ACK and credit counts
+   * - ``dv/unit/rx_tracker``
+     - Reorder buffer against a scoreboard: in-order hand-off, bypass, ACK,
+       NAK choice and timeout, duplicates, window drops, control-flit gaps,
+       restart, slow unpacker
+   * - ``dv/unit/pwr_mgr``
+     - Two managers through a message channel: bring-up with the quiet time,
+       peer reset, width changes with unequal lane-ready times, crossing and
+       repeated requests, timeouts, retrain, standby and timers
+   * - ``dv/unit/regs``
+     - Reset values, every register with byte strobes, PSLVERR, counter write
+       in the increment cycle, interrupt set, mask and clear, access in the
+       first cycle after reset
+   * - ``dv/unit/ram``
+     - The ASAP7 macro tiling of both RAM wrappers against a reference array
+   * - ``dv/unit/fec_model``
+     - The testbench's own CRC and Reed-Solomon model against every vector
+   * - ``dv/peer``
+     - One instance against the flit-level reference peer: link-up, NAK,
+       replay timeout, retrain, duplicates, window, sequence wrap, tail loss,
+       miscorrection, credit hold and credit request, peer reset, and the
+       directed cases of the model check
+   * - ``dv/top``
+     - Two instances through the PHY and channel model (delay, byte errors,
+       flit corruption, exact injection, stuck lanes, lane-ready and wake
+       times, parking rule): traffic at every width, FEC correction,
+       backpressure, malformed messages, latency, reset of each end, register
+       access, the four use cases, width changes, retrain, standby and wake
+
+3 Target measurements
+=====================
+
+The requirements' figures are measured by the runs below, all in ``make
+test``. The values measured are in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Target
+     - Figure
+     - Run
+   * - Use case 1, goodput on a noisy link
+     - at least 97% of 240/256
+     - ``top/noisy_100k`` (100,000 messages each way, byte errors 1e-4,
+       flit corruption 1e-3)
+   * - Use case 2, clock enables at 10% load
+     - at most 20% of unit-cycles
+     - ``top/idle_power``
+   * - Use case 2, standby entry
+     - idle count plus 32 cycles
+     - ``top/idle_power``, ``top/idle_parked``
+   * - Use case 2, first message after wake
+     - 64 cycles plus the PHY wake time
+     - ``top/idle_power``, ``top/wake_w20``, ``top/wake_w100``,
+       ``top/wake_w400``
+   * - Use case 3, stall per width change
+     - at most 128 cycles
+     - ``top/width_change``, ``top/width_change_replay``
+   * - Use case 4, clean latency
+     - at most 24 cycles
+     - ``top/latency``
+
+4 Other checks
+==============
+
+``make lint`` runs Verilator ``-Wall`` and slang on the behavioural build and
+on the ASAP7 macro build, with the waivers and their reasons in
+``rtl/lint/waivers.vlt``. ``make elab`` reads the design into Yosys and fails
+on any latch other than the ten clock gates, on a combinational loop, and on an
+undriven or multiply driven net. ``make model`` runs the Murphi models outside
+CI (see the model-check document).
+
+``make coverage`` builds every bench with Verilator line and cover-property
+coverage, runs every test and merges the data. Verilator's line points are one
+per statement block, and its branch points are both arms of every ``if`` and
+``?:``, so the figures are line/block and branch coverage. Expression and
+toggle coverage are not measured. The target fails below 90% of either after
+the exclusions of ``dv/coverage_waivers.txt`` (each with its reason), or when a
+``PYL_COVER`` point of the RTL is never hit.
+
+``make formal`` runs SymbiYosys on the retry controller and the tracker, at the
+shipped size and at a reduced size (a window of four flits over sixteen
+sequence numbers, credits modulo eight). Every proof is bounded, because
+induction did not close; each task states its depth in ``formal/*.sby``
+(12 to 38 cycles). The properties are in-order hand-off, nothing handed twice,
+no held entry overwritten, credit and window bounds, consecutive sequence
+numbers, retirement only by an ACK, and retransmission of a NAKed flit within
+a bound. The same properties are written as concurrent SVA in
+``formal/pyl_sva_*.sv``, which are bound into the unit, peer and top-level
+benches.
+
+``make mutants`` applies each one-line fault of ``dv/mutants.tsv`` to a copy of
+the RTL and runs every test of the unit bench named in its row. The faults are
+deliberate test bugs, never part of the product. The 30 rows were drawn by
+``dv/scripts/mutants.py`` with ``shuf`` on a fixed random source, three per
+unit, control and data lines mixed, and the table was committed before any run.
+A run that fails, including by its cycle watchdog or an assertion, kills the
+mutant. A build error or a wall-clock limit is not a kill. One survivor is
+waived in ``dv/mutants_waived.txt`` with its reason.
+
+5 Known issues
+==============
+
+Each open issue is listed below with its reason. The list is kept equal to
+``dv/known_failures.txt`` and the measured shortfalls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Layout of most units
+     - ``make pnr`` lays out the design unit by unit, because the whole is past
+       40,000 cells. Only ``pyl_link_ctrl`` and ``pyl_pwr_mgr`` have been taken
+       through it. ``pyl_tx_packer`` (49,000 cells) and ``pyl_rx_decoder``
+       (38,000) are near or past the limit alone and have no size parameter.
+   * - Gate-level simulation
+     - The synthesized netlist has not been simulated in Icarus, so the check
+       that it leaves reset with every control output known has not been run.
+   * - Unbounded proofs
+     - Every formal proof is bounded (section 4). The sequence wrap of the
+       reduced size is not reached within the depths.
+   * - Clock-enable margin
+     - The summed enables at 10% load measure 19.1% against 20%. The packer
+       (29%) and the decoder (25%) are the largest shares.
+   * - Transmit latency segment
+     - From the last slot to beat 0 at the PHY takes 6 cycles against the
+       plan's 5. The total of 19 cycles meets the 24-cycle target.
+   * - Transmit ready path
+     - The ready from the lane adapter reaches the packer and the manager's
+       timers combinationally through the encoder and the retry controller
+       (30 to 35 cells). It meets timing before placement with 790 ps of
+       slack, but it is the deepest logic of the design.
+   * - Timing after placement
+     - The timing figures of ``make synth`` are before placement, with no wire
+       parasitics.
