@@ -601,7 +601,8 @@ module pyl_rx_tracker
   `PYL_COVER(bypass_taken, bypass)
   `PYL_COVER(stage_taken, stage_take)
   `PYL_COVER(long_run, shift > win_count_t'(1))
-  `PYL_COVER(full_run, shift == FULL_RUN)
+  // An in-order store steps the ACK by one, so the longest run step is the 63 held behind it
+  `PYL_COVER(longest_run, shift == win_count_t'(WINDOW - 1))
 `endif
 
 endmodule
