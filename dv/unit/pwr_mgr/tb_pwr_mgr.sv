@@ -917,6 +917,35 @@ module tb_pwr_mgr;
     end
   endtask
 
+  // A held write goes with the request that a narrower one beat
+  task automatic test_held_discarded();
+    int unsigned x8_before;
+    int unsigned start;
+    bring_up();
+    traffic[0] <= 1'b1;
+    traffic[1] <= 1'b1;
+    wait_width(WIDTH_X8, 100, "link-up at x8");
+    x8_before = n_req(0, WIDTH_X8);
+
+    fork
+      begin
+        write_target(0, WIDTH_X4);
+        start = cycle;
+        while (n_req(0, WIDTH_X4) == 0) begin
+          tick();
+          if (cycle - start > WIDTH_TIMEOUT) fail("no x4 request from end 0");
+        end
+        write_target(0, WIDTH_X8);
+      end
+      write_target(1, WIDTH_X2);
+    join
+    wait_width(WIDTH_X2, 4 * WIDTH_TIMEOUT, "crossing x4 and x2 with x8 held");
+    wait_cycles(3 * WIDTH_TIMEOUT);
+    if (tx_width_cur[0] != WIDTH_X2 || tx_width_cur[1] != WIDTH_X2) fail("crossing did not settle");
+    if (n_req(0, WIDTH_X8) != x8_before) fail("end 0 requested the discarded x8");
+    if (n_ack(1, WIDTH_X4) != 0) fail("end 1 answered the wider request");
+  endtask
+
   // Own retrain sends RETRAIN, the peer retrains without sending it
   task automatic check_retrain_sequence(int e, int unsigned limit);
     int unsigned start;
@@ -1268,6 +1297,7 @@ module tb_pwr_mgr;
       "pwr_width_late_repeat":                test_width_late_repeat();
       "pwr_stale_ack":                        test_stale_ack();
       "pwr_tag_after_ignore":                 test_tag_after_ignore();
+      "pwr_held_discarded":                   test_held_discarded();
       "pwr_retrain":                          test_retrain();
       "pwr_standby":                          test_standby();
       "pwr_standby_race":                     test_standby_race();
