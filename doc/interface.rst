@@ -1061,3 +1061,106 @@ The outcomes below hold wherever two requests meet on one resource.
      - Ignored
    * - Peer-reset init flit during a retrain or width change
      - Restart; the retrain or width change is abandoned
+
+15 Internal interfaces
+======================
+
+15.1 Conventions
+----------------
+
+The units are wired in ``pyl_link`` and share the types of ``pyl_pkg``. Every
+stream between units is a valid and ready handshake: valid, once high, stays
+high with stable data until ready, and data may be unknown while valid is low.
+Counter events are high for exactly one cycle per event. Every unit except the
+power and width manager runs on its own gated clock, enabled by the unit's
+``busy_o`` or by a wake term that ``pyl_link`` forms from the unit's upstream
+valids, and by reset. A unit therefore keeps ``busy_o`` high whenever a clock
+edge could change its state with its inputs at rest.
+
+15.2 Unit connections
+---------------------
+
+The connections between the units are listed in the table below, in the
+direction of the data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - From
+     - To
+     - Content
+   * - ``pyl_tx_packer``
+     - ``pyl_retry``
+     - Closed flit (``tx_flit_t``: 15 slots, slot count, first-message
+       offset) with valid and ready
+   * - ``pyl_retry``
+     - ``pyl_tx_encoder``
+     - Four beats per flit (``tx_beat_t``, flit bytes 64b to 64b+63, start and
+       end marks), header with type, sequence, offset and slot count filled
+   * - ``pyl_link_ctrl``
+     - ``pyl_tx_encoder``
+     - Link-control fields (``lc_fields_t``), sampled when beat 0 is accepted
+       and written into payload and control headers
+   * - ``pyl_tx_encoder``
+     - ``pyl_lane_tx``
+     - Beats with CRC and check bytes; the header actually sent goes to the
+       link controller, the manager and the counters, no later than the cycle
+       after beat 0 was accepted
+   * - ``pyl_lane_rx``
+     - ``pyl_rx_decoder``
+     - Beats with start and end marks, no backpressure, and an abort pulse for
+       a partial flit already partly passed on
+   * - ``pyl_rx_decoder``
+     - tracker, link controller, manager
+     - One verdict pulse per flit (good or not) with the corrected header and
+       payload (``rx_flit_t``), held until the next verdict, which comes at
+       least four cycles later
+   * - ``pyl_rx_tracker``
+     - ``pyl_rx_unpacker``
+     - Flits in sequence order (``up_flit_t``) with valid and ready. The next
+       in-order flit goes straight from the decoder's hold register in its
+       verdict cycle when the unpacker is ready, so ``up_valid_o`` depends on
+       ``up_ready_i``, which never depends on the valid
+   * - ``pyl_rx_unpacker``
+     - ``pyl_rx_tracker``
+     - One done pulse per flit fully delivered at the receive port, which
+       frees its entry and returns one credit
+   * - ``pyl_rx_tracker``
+     - ``pyl_link_ctrl``
+     - Cumulative ACK, the NAK to send, the running credit count and a pulse
+       per duplicate; the link controller pulses back when a header carried
+       the NAK
+   * - ``pyl_link_ctrl``
+     - ``pyl_retry``
+     - ACK, NAK (absolute sequence number) and credit-count pulses from every
+       good received header, ACK before NAK, and the request for a control
+       flit
+   * - ``pyl_link_ctrl``
+     - ``pyl_pwr_mgr``
+     - Received power messages; the manager holds a power message to send
+       until a header carried it
+   * - ``pyl_pwr_mgr``
+     - every unit
+     - Link up, restart pulse, retrain replay pulse, transmit hold, transmit
+       width, init flit request with its seen and up bits, the expiries of the
+       replay, ACK-bound, NAK and credit timers, the coalescing hold, and the
+       clock enables
+   * - ``pyl_regs``
+     - ``pyl_pwr_mgr`` and units
+     - Configuration (``cfg_t``), including a one-cycle pulse on every legal
+       write of the target width; status (``status_t``) and counter events
+       (``events_t``) come back
+
+15.3 Memories
+-------------
+
+The replay buffer is a single-port RAM of 256 rows of 512 bits, row
+{sequence[5:0], beat} holding the beat as sent. Each flit time either writes a
+new flit or reads a retransmission. The receive flit buffer is a RAM of 256
+rows of 512 bits with one read and one write port, written in the four cycles
+after a verdict and read by the in-order hand-off. Both sit behind
+``pyl_ram_1p`` and ``pyl_ram_1r1w``, which hold the behavioural model and, with
+``PYL_ASAP7_MACROS``, the tiling into ASAP7 ``fakeram7_256x256`` and
+``fakeregfile_128x64`` macros. Read data is registered and held until the next
+read, and a read and a write of one address in one cycle return the old data.
