@@ -151,6 +151,44 @@ The findings are listed in the table below.
        not count for the hold (section 10.1).
      - ``top/latency``
 
+The model check of bring-up and width negotiation, and the design of the
+width negotiation, found the faults below in the first written specification.
+They changed the architecture's width negotiation and were checked by the same
+model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - A repeated width request still in flight after both ends settled is
+       taken as new: one end drops its own request and the ends settle at
+       different widths with nothing outstanding.
+     - High
+     - Requests carry a tag bit. A request with the tag last answered is
+       acknowledged again and changes nothing, and an acknowledge completes a
+       request only when width and tag match (sections 4.3 and 8.4).
+     - ``unit/pwr_mgr/pwr_width_late_repeat``, ``unit/pwr_mgr/pwr_stale_ack``,
+       ``model/init.m``
+   * - 19
+     - A width write while a request is outstanding withdraws the request
+       after the peer has already switched.
+     - High
+     - One request per end; a write is held until the request completes.
+     - ``unit/pwr_mgr/pwr_width_replaced``, ``unit/pwr_mgr/pwr_held_discarded``
+   * - 20
+     - With the tag rule, a peer's request that follows one this end ignored
+       can carry the tag last answered and be taken for a repeat, so the peer
+       switches onto lanes this end has turned off.
+     - High
+     - An end that ignores a wider request forgets the tag it answered last.
+     - ``unit/pwr_mgr/pwr_tag_after_ignore``
+
 These budget figures were recomputed and held: the NAK round trip (about 28
 flit times at x8), the credit and replay occupancy of a lost flit (52 to 55 flit
 times, within 64), the cost of a 32-entry credit pool (about 2% of goodput), the
@@ -160,5 +198,6 @@ width.
 3 Status
 ========
 
-The status of each covering test is kept in the known-issues list of the
-verification plan.
+Every covering test named above runs in ``make test`` and passes. The Murphi
+models run in ``make model``, outside CI. What remains open is in the
+known-issues list of the verification plan.
