@@ -193,7 +193,7 @@ def main():
     parser.add_argument("--per-unit", type=int, default=3)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=600)
-    args = parser.parse_args()
+    args = parser.parse_intermixed_args()
     return draw(args) if args.action == "draw" else run(args)
 
 
