@@ -22,6 +22,7 @@ module tb_peer;
   localparam logic [11:0] REG_IRQ_STATUS     = 12'h00c;
   localparam logic [11:0] REG_IRQ_ENABLE     = 12'h010;
   localparam logic [11:0] REG_REPLAY_TIMEOUT = 12'h01c;
+  localparam logic [11:0] REG_WIDTH_TIMEOUT  = 12'h02c;
   localparam logic [11:0] REG_CREDIT_TIMEOUT = 12'h030;
   localparam logic [11:0] REG_COUNTERS       = 12'h100;
 
@@ -38,6 +39,7 @@ module tb_peer;
   localparam int unsigned CNT_REPLAY_TIMEOUT = 18;
   localparam int unsigned CNT_RETRAIN        = 19;
   localparam int unsigned CNT_PEER_RESET     = 20;
+  localparam int unsigned CNT_WIDTH_CHANGE   = 21;
   localparam int unsigned CNT_CREDIT_REQ     = 22;
   localparam int unsigned CNT_LINK_UP        = 23;
 
@@ -51,6 +53,19 @@ module tb_peer;
   localparam int unsigned NAK_REACTION       = 32;
   localparam int unsigned ACK_REACTION       = int'(DEF_ACK_CYCLES) + 16;
   localparam int unsigned TIMER_SLACK        = 48;
+
+  // A retransmission that starts on the wire up to 12 cycles after the end of
+  // an ACK header was started before the ACK took effect: 6 cycles to the CRC
+  // verdict, 5 on the transmit path and 1 for the header fields
+  localparam int unsigned ACK_SETTLE         = 12;
+  localparam int unsigned WIDTH_REACTION     = 200;
+
+  // Reset values of the timers
+  localparam int unsigned QUIET_CYCLES       = 512;
+
+  // STATUS fields
+  localparam int unsigned STATUS_WIDTH_BUSY  = 26;
+  localparam int unsigned STATUS_REPLAY_EMPTY = 27;
 
   // ===========================================================================
   // DUT signals
@@ -152,6 +167,7 @@ module tb_peer;
   string       test_kind;
   int unsigned seed;
   int unsigned watchdog;
+  int unsigned link_lanes;
   logic [63:0] cycle;
   logic [31:0] rand_state;
   int unsigned tb_errors;
@@ -306,8 +322,11 @@ module tb_peer;
   logic [AXIS_KEEP_W-1:0]     sink_held_keep;
   logic [AXIS_RX_USER_W-1:0]  sink_held_user;
   logic                       sink_held_last;
+  logic [SLOT_W-1:0]          forbidden[$];
 
   function automatic void sink_slot(logic [SLOT_W-1:0] data, logic start);
+    foreach (forbidden[i])
+      if (forbidden[i] === data) tb_error("receive slot from a flit of the old session");
     if (start != (sink_msg_left == 0))
       tb_error($sformatf("receive start mark %0b with %0d slots of a message left", start,
                          sink_msg_left));
@@ -365,6 +384,9 @@ module tb_peer;
         m_axis_tlast !== sink_held_last))
       tb_error("receive beat changed or withdrawn before TREADY");
     sink_held = 1'b0;
+
+    // A message cut by the reset of this end is lost
+    if (!rst_n) sink_msg_left = 0;
     if (rst_n && m_axis_tvalid) begin
       if (m_axis_tready) begin
         sink_beat();
@@ -466,6 +488,7 @@ module tb_peer;
   // ===========================================================================
   logic [APB_DATA_W-1:0] cfg_replay_timeout;
   logic [APB_DATA_W-1:0] cfg_credit_timeout;
+  logic [APB_DATA_W-1:0] cfg_width_timeout;
 
   task automatic wait_link_up();
     logic [APB_DATA_W-1:0] status;
@@ -473,7 +496,7 @@ module tb_peer;
     start = cycle;
     forever begin
       apb_read(REG_STATUS, status);
-      if (status[2:0] == LINK_UP && u_peer.is_up() && u_peer.tx_lanes == 8) break;
+      if (status[2:0] == LINK_UP && u_peer.is_up() && u_peer.tx_lanes == link_lanes) break;
       wait_cycles(32);
       if (cycle - start > BRING_UP_LIMIT) begin
         dump_counters();
@@ -483,20 +506,25 @@ module tb_peer;
     end
   endtask
 
-  task automatic bring_up();
+  // Standby off, link width, every interrupt enabled
+  task automatic configure();
     logic [APB_DATA_W-1:0] id;
+    apb_read(REG_ID, id);
+    if (id != 32'h504c_4c01) fail($sformatf("ID register reads %h", id));
+    apb_write(REG_CTRL, (link_lanes == 2) ? 32'h0000_0000 : (link_lanes == 4) ? 32'h0000_0001 :
+              32'h0000_0002);
+    apb_write(REG_IRQ_ENABLE, 32'h0000_007f);
+    if (cfg_replay_timeout != 0) apb_write(REG_REPLAY_TIMEOUT, cfg_replay_timeout);
+    if (cfg_credit_timeout != 0) apb_write(REG_CREDIT_TIMEOUT, cfg_credit_timeout);
+    if (cfg_width_timeout != 0) apb_write(REG_WIDTH_TIMEOUT, cfg_width_timeout);
+  endtask
+
+  task automatic bring_up();
     rst_n = 1'b0;
     wait_cycles(RESET_CYCLES);
     @(negedge clk);
     rst_n = 1'b1;
-
-    // Standby off, x8, every interrupt enabled
-    apb_read(REG_ID, id);
-    if (id != 32'h504c_4c01) fail($sformatf("ID register reads %h", id));
-    apb_write(REG_CTRL, 32'h0000_0002);
-    apb_write(REG_IRQ_ENABLE, 32'h0000_007f);
-    if (cfg_replay_timeout != 0) apb_write(REG_REPLAY_TIMEOUT, cfg_replay_timeout);
-    if (cfg_credit_timeout != 0) apb_write(REG_CREDIT_TIMEOUT, cfg_credit_timeout);
+    configure();
     wait_link_up();
   endtask
 
@@ -933,11 +961,675 @@ module tb_peer;
   endtask
 
   // ===========================================================================
+  // Helpers of the model-check and reset tests
+  // ===========================================================================
+  bit feed_stop;
+
+  // Keeps both directions busy, one message per peer flit
+  task automatic feed_traffic();
+    feed_stop = 1'b0;
+    fork
+      while (!feed_stop) begin
+        if (src_queue.size() < 48) send_to_dut(rand_range(1, MSG_MAX_SLOTS));
+        if (u_peer.tx_slots.size() < 48) send_to_peer(SLOTS);
+        @(posedge clk);
+      end
+    join_none
+  endtask
+
+  task automatic reset_dut(int unsigned length);
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(length);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Messages that the DUT accepted and the peer has not delivered are lost in a
+  // reset of the DUT. A message cut in the source queue is dropped as well.
+  function automatic void lose_dut_messages();
+    while (src_queue.size() > 0 && !src_queue[0].start) void'(src_queue.pop_front());
+    while (u_peer.rx_expect.size() > src_queue.size()) void'(u_peer.rx_expect.pop_front());
+    u_peer.rx_msg_left = 0;
+  endfunction
+
+  // Slots that left the peer in flits of the old session must never be delivered
+  function automatic void forbid_old_session();
+    while (u_peer.out_expect.size() > u_peer.tx_slots.size()) begin
+      forbidden.push_back(u_peer.out_expect[0].data);
+      void'(u_peer.out_expect.pop_front());
+    end
+  endfunction
+
+  // Polls the link state from the release of the DUT reset until it is up
+  task automatic watch_quiet(logic [63:0] release_at, output logic [63:0] up_at);
+    logic [APB_DATA_W-1:0] status;
+    up_at = '0;
+    while (up_at == 0) begin
+      apb_read(REG_STATUS, status);
+      if (status[2:0] == LINK_UP) up_at = cycle;
+      else if (status[2:0] != LINK_QUIET && cycle + 8 < release_at + QUIET_CYCLES)
+        fail($sformatf("link state %0d %0d cycles after the reset, expected QUIET", status[2:0],
+                       cycle - release_at));
+      if (cycle - release_at > BRING_UP_LIMIT) fail("DUT not up after its reset");
+      wait_cycles(4);
+    end
+    if (up_at < release_at + QUIET_CYCLES)
+      fail($sformatf("DUT up %0d cycles after its reset, inside the quiet time", up_at -
+                     release_at));
+  endtask
+
+  // Checks of the DUT flits between its reset and the new session
+  task automatic check_new_session(logic [63:0] release_at, int unsigned peer_up_before,
+                                  int unsigned sessions);
+    foreach (u_peer.dut_log[i]) begin
+      if (u_peer.dut_log[i].start_cycle <= release_at) continue;
+      if (u_peer.dut_log[i].hdr.ftype == FLIT_INIT) begin
+        if (u_peer.dut_log[i].start_cycle < release_at + QUIET_CYCLES &&
+            u_peer.dut_log[i].hdr.pmsg[1:0] != 2'b00)
+          fail($sformatf("DUT init flit with seen %0b up %0b in its quiet time",
+                         u_peer.dut_log[i].hdr.pmsg[INIT_SEEN_BIT],
+                         u_peer.dut_log[i].hdr.pmsg[INIT_UP_BIT]));
+      end else if (u_peer.dut_log[i].start_cycle < u_peer.up_cycle) begin
+        fail("DUT sent a payload or control flit before the new session");
+      end
+    end
+    if (u_peer.link_ups != peer_up_before + sessions)
+      fail($sformatf("peer went up %0d times after the DUT reset, expected %0d",
+                     u_peer.link_ups - peer_up_before, sessions));
+  endtask
+
+  function automatic int unsigned peer_payload_between(logic [63:0] from_cycle,
+                                                       logic [63:0] to_cycle);
+    int unsigned count;
+    count = 0;
+    foreach (u_peer.peer_log[i])
+      if (u_peer.peer_log[i].start_cycle > from_cycle && u_peer.peer_log[i].start_cycle <= to_cycle
+          && u_peer.peer_log[i].hdr.ftype == FLIT_PAYLOAD)
+        count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned dut_flits_at_other_width(logic [63:0] from_cycle,
+                                                           logic [63:0] to_cycle,
+                                                           int unsigned lanes);
+    int unsigned count;
+    count = 0;
+    foreach (u_peer.dut_log[i])
+      if (u_peer.dut_log[i].start_cycle > from_cycle && u_peer.dut_log[i].start_cycle <= to_cycle
+          && u_peer.dut_log[i].hdr.ftype != FLIT_INIT && u_peer.dut_log[i].lanes != lanes)
+        count++;
+    return count;
+  endfunction
+
+  // Power messages of the DUT after a cycle, one entry per header
+  function automatic void dut_pmsgs(logic [63:0] from_cycle, output logic [PMSG_W-1:0] codes[$],
+                                    output logic [63:0] ends[$]);
+    codes.delete();
+    ends.delete();
+    foreach (u_peer.dut_log[i])
+      if (u_peer.dut_log[i].start_cycle > from_cycle && u_peer.dut_log[i].hdr.ftype != FLIT_INIT
+          && u_peer.dut_log[i].hdr.pmsg != PMSG_NONE) begin
+        codes.push_back(u_peer.dut_log[i].hdr.pmsg);
+        ends.push_back(u_peer.dut_log[i].end_cycle);
+      end
+  endfunction
+
+  // Both transmitters at x8 after link-up
+  task automatic settle_x8();
+    logic [APB_DATA_W-1:0] status;
+    logic [63:0]           start;
+    start = cycle;
+    forever begin
+      apb_read(REG_STATUS, status);
+      if (status[5:4] == WIDTH_X8 && !status[STATUS_WIDTH_BUSY]) break;
+      if (cycle - start > 2000) fail($sformatf("DUT not at x8 after link-up (status %h)", status));
+      wait_cycles(8);
+    end
+  endtask
+
+  task automatic expect_width(int unsigned lanes, bit busy, string what);
+    logic [APB_DATA_W-1:0] status;
+    width_e                width;
+    width = (lanes == 8) ? WIDTH_X8 : (lanes == 4) ? WIDTH_X4 : WIDTH_X2;
+    apb_read(REG_STATUS, status);
+    if (status[5:4] != width || status[STATUS_WIDTH_BUSY] != busy)
+      fail($sformatf("%s: STATUS %h, expected TX_WIDTH %0d and WIDTH_BUSY %0b", what, status,
+                     width, busy));
+  endtask
+
+  // A few messages each way, so that the DUT transmits at its width in force
+  task automatic some_traffic();
+    for (int i = 0; i < 3; i++) begin
+      send_to_dut(rand_range(1, MSG_MAX_SLOTS));
+      send_to_peer(rand_range(1, MSG_MAX_SLOTS));
+    end
+    `WAIT_UNTIL(drained(), DRAIN_LIMIT, "delivery of the width-phase traffic")
+  endtask
+
+  // ===========================================================================
+  // Model-check counterexamples
+  // ===========================================================================
+  task automatic test_full_buffer_ack();
+    logic [63:0] last_end;
+    logic [63:0] stall_end;
+    int unsigned reports;
+    int unsigned acked;
+    int unsigned count;
+    hdr_t        hdr;
+    bring_up();
+    sink_ready_pct = 0;
+    wait_cycles(4);
+    for (int i = 0; i <= WINDOW; i++) send_to_peer(SLOTS);
+    `WAIT_UNTIL(u_peer.tx_new_total >= WINDOW, 4000, "64 peer payload flits")
+    wait_cycles(8 * DEF_ACK_CYCLES);
+    stall_end = cycle;
+    if (u_peer.tx_new_total != WINDOW) fail("peer sent flit 64 with the receive port stalled");
+
+    // Every DUT header during the stall
+    last_end = '0;
+    foreach (u_peer.peer_log[i])
+      if (u_peer.peer_log[i].hdr.ftype == FLIT_PAYLOAD && u_peer.peer_log[i].hdr.seq == WINDOW - 1)
+        last_end = u_peer.peer_log[i].end_cycle;
+    reports = 0;
+    acked   = 0;
+    foreach (u_peer.dut_log[i]) begin
+      hdr = u_peer.dut_log[i].hdr;
+      if (hdr.ftype == FLIT_INIT || u_peer.dut_log[i].start_cycle > stall_end) continue;
+      count = seq_dist(hdr.ack + 1'b1, '0);
+      if (count < acked) fail($sformatf("DUT ACK went back from %0d to %0d", acked - 1, hdr.ack));
+      acked = count;
+      if (hdr.credit != 0)
+        fail($sformatf("DUT returned credit count %0d with the receive port stalled", hdr.credit));
+      if (hdr.nak != 0) fail($sformatf("DUT sent NAK offset %0d", hdr.nak));
+      if (hdr.ack == WINDOW - 1) begin
+        if (reports == 0 && u_peer.dut_log[i].start_cycle > last_end + ACK_REACTION)
+          fail($sformatf("ACK 63 reported %0d cycles after flit 63",
+                         u_peer.dut_log[i].start_cycle - last_end));
+        reports++;
+      end
+    end
+    if (reports == 0) fail("no DUT header with ACK 63");
+
+    // Receive port resumes
+    sink_ready_pct = 100;
+    `WAIT_UNTIL(u_peer.tx_new_total > WINDOW, 4000, "flit 64 after the receive port resumed")
+    drain();
+    if (u_peer.dut_credit != credit_t'(WINDOW + 1))
+      fail($sformatf("DUT credit count %0d after delivery, expected 65", u_peer.dut_credit));
+    expect_counter(CNT_DUP, 0, 0, "DUP");
+    expect_counter(CNT_PROTO_DROP, 0, 0, "PROTO_DROP");
+    expect_counter(CNT_RX_PAYLOAD, WINDOW + 1, WINDOW + 1, "RX_PAYLOAD");
+    finish_test($sformatf("%0d DUT headers with ACK 63 during the stall", reports));
+  endtask
+
+  // One header with the ACK of every flit received, released around the replay
+  // timeout of the oldest flit. With a busy transmitter the retransmission
+  // waits for the flit in progress, so a waiting retransmission is cancelled.
+  task automatic replay_episode(int unsigned timeout, int unsigned flits, int unsigned offset,
+                                output bit raced, output longint latest);
+    seq_t                  first;
+    seq_t                  last;
+    logic [63:0]           sent_at;
+    logic [63:0]           first_start;
+    logic [63:0]           release_at;
+    logic [63:0]           ack_end;
+    logic [APB_DATA_W-1:0] status;
+    u_peer.ack_hold = 1'b1;
+    first   = u_peer.dut_wire_next;
+    sent_at = cycle;
+    for (int unsigned i = 0; i < flits; i++) send_to_dut(SLOTS);
+    `WAIT_UNTIL(u_peer.dut_sent.exists(int'(first)) && u_peer.dut_wire_next != first, 2000,
+                "the first DUT flit")
+    first_start = '0;
+    foreach (u_peer.dut_log[i])
+      if (first_start == 0 && u_peer.dut_log[i].start_cycle > sent_at &&
+          u_peer.dut_log[i].hdr.ftype == FLIT_PAYLOAD && u_peer.dut_log[i].hdr.seq == first)
+        first_start = u_peer.dut_log[i].start_cycle;
+    while (cycle + 24 < first_start + timeout + offset) @(posedge clk);
+    release_at        = cycle;
+    u_peer.ack_hold   = 1'b0;
+    u_peer.report_now = 1'b1;
+    `WAIT_UNTIL(drained(), DRAIN_LIMIT, "delivery of the episode")
+    wait_cycles(2 * timeout);
+
+    ack_end = '0;
+    foreach (u_peer.peer_log[i])
+      if (ack_end == 0 && u_peer.peer_log[i].start_cycle > release_at &&
+          u_peer.peer_log[i].hdr.ftype != FLIT_INIT) begin
+        ack_end = u_peer.peer_log[i].end_cycle;
+        last    = u_peer.peer_log[i].hdr.ack;
+      end
+    if (ack_end == 0 || seq_dist(last, first) >= flits)
+      fail($sformatf("peer header after the release does not acknowledge flit %0d", first));
+
+    // Retransmissions of the retired flits
+    raced  = 1'b0;
+    latest = -longint'(timeout);
+    foreach (u_peer.dut_log[i]) begin
+      if (u_peer.dut_log[i].start_cycle <= sent_at || u_peer.dut_log[i].is_new ||
+          u_peer.dut_log[i].hdr.ftype != FLIT_PAYLOAD ||
+          seq_dist(u_peer.dut_log[i].hdr.seq, first) > seq_dist(last, first))
+        continue;
+      if (u_peer.dut_log[i].start_cycle > ack_end + ACK_SETTLE)
+        fail($sformatf("flit %0d retransmitted %0d cycles after the ACK that retired it",
+                       u_peer.dut_log[i].hdr.seq, u_peer.dut_log[i].start_cycle - ack_end));
+      raced = 1'b1;
+      if (longint'(u_peer.dut_log[i].start_cycle) - longint'(ack_end) > latest)
+        latest = longint'(u_peer.dut_log[i].start_cycle) - longint'(ack_end);
+    end
+    apb_read(REG_STATUS, status);
+    if (!status[STATUS_REPLAY_EMPTY])
+      fail($sformatf("replay buffer not empty after delivery (status %h)", status));
+  endtask
+
+  task automatic test_ack_cancels_replay();
+    localparam int unsigned TIMEOUT  = 200;
+    localparam int unsigned EPISODES = 24;
+    bit          raced;
+    longint      latest;
+    int unsigned races;
+    longint      closest;
+    cfg_replay_timeout    = TIMEOUT;
+    u_peer.replay_timeout = 6000;
+    bring_up();
+    races   = 0;
+    closest = -longint'(TIMEOUT);
+
+    // Idle transmitter, six flits, then a busy one, sixty flits
+    for (int unsigned episode = 0; episode < 2 * EPISODES; episode++) begin
+      replay_episode(TIMEOUT, (episode < EPISODES) ? 6 : 60, episode % EPISODES, raced, latest);
+      if (raced) races++;
+      if (latest > closest) closest = latest;
+    end
+    finish_test($sformatf("%0d of %0d episodes retransmitted, the latest %0d cycles after the ACK",
+                          races, 2 * EPISODES, closest));
+  endtask
+
+  task automatic test_nak_wrap();
+    seq_t        base;
+    int unsigned gap;
+    int unsigned last_gap;
+    logic [63:0] release_at;
+    logic [63:0] nak_end;
+    hdr_t        hdr;
+    int          next_index;
+    seq_t        seq;
+    cfg_replay_timeout    = 4000;
+    u_peer.replay_timeout = 6000;
+    bring_up();
+
+    // DUT sequence to 962 with every flit acknowledged
+    base     = seq_t'(SEQ_MOD - WINDOW + 2);
+    last_gap = SEQ_MOD;
+    forever begin
+      gap = seq_dist(base, u_peer.dut_wire_next);
+      if (gap == 0) break;
+      if (gap > last_gap) fail("DUT sequence passed 962 while advancing");
+      last_gap = gap;
+      if (gap > 40) for (int unsigned i = 0; i < gap - 32; i++) send_to_dut(SLOTS);
+      else send_to_dut(SLOTS);
+      `WAIT_UNTIL(drained(), DRAIN_LIMIT, "delivery while advancing the sequence")
+    end
+    `WAIT_UNTIL(u_peer.reported_ack == seq_t'(base - 1'b1), 2000, "the ACK of flit 961")
+    wait_cycles(40);
+
+    // Window 962 to 1023, 0 and 1, flit 0 lost
+    u_peer.ack_hold = 1'b1;
+    u_peer.nak_hold = 1'b1;
+    u_peer.discard_rx('0, 1);
+    for (int i = 0; i < WINDOW + 4; i++) send_to_dut(SLOTS);
+    `WAIT_UNTIL(u_peer.dut_wire_next == 2, 4000, "the DUT window to fill across the wrap")
+    wait_cycles(100);
+    if (u_peer.dut_wire_next != 2)
+      fail($sformatf("DUT sent new flit %0d beyond the full window", u_peer.dut_wire_next - 1));
+
+    // ACK 1023 and NAK offset 1 in one header
+    release_at        = cycle;
+    u_peer.ack_hold   = 1'b0;
+    u_peer.nak_hold   = 1'b0;
+    u_peer.report_now = 1'b1;
+    drain();
+    nak_end = '0;
+    foreach (u_peer.peer_log[i])
+      if (nak_end == 0 && u_peer.peer_log[i].start_cycle > release_at &&
+          u_peer.peer_log[i].hdr.ftype != FLIT_INIT) begin
+        hdr     = u_peer.peer_log[i].hdr;
+        nak_end = u_peer.peer_log[i].end_cycle;
+      end
+    if (nak_end == 0 || hdr.ack != 10'd1023 || hdr.nak != 1)
+      fail($sformatf("release header %s, expected ACK 1023 NAK 1", u_peer.describe(hdr)));
+
+    // Flit 0 retransmitted first and alone
+    next_index = -1;
+    foreach (u_peer.dut_log[i])
+      if (next_index < 0 && u_peer.dut_log[i].start_cycle > nak_end &&
+          u_peer.dut_log[i].hdr.ftype == FLIT_PAYLOAD)
+        next_index = i;
+    if (next_index < 0) fail("no DUT payload flit after the NAK");
+    if (u_peer.dut_log[next_index].is_new || u_peer.dut_log[next_index].hdr.seq != 0)
+      fail($sformatf("first DUT payload flit after the NAK is %s flit %0d, not flit 0 again",
+                     u_peer.dut_log[next_index].is_new ? "new" : "retransmitted",
+                     u_peer.dut_log[next_index].hdr.seq));
+    for (int unsigned d = 0; d < WINDOW; d++) begin
+      seq = base + seq_t'(d);
+      if (u_peer.dut_sent[int'(seq)] != ((seq == 0) ? 2 : 1))
+        fail($sformatf("flit %0d sent %0d times", seq, u_peer.dut_sent[int'(seq)]));
+    end
+    expect_counter(CNT_TX_REPLAY, 1, 1, "TX_REPLAY");
+    expect_counter(CNT_REPLAY_TIMEOUT, 0, 0, "REPLAY_TIMEOUT");
+    finish_test($sformatf("retransmission of flit 0 started %0d cycles after the NAK",
+                          u_peer.dut_log[next_index].start_cycle - nak_end));
+  endtask
+
+  task automatic test_ctrl_seq();
+    logic [63:0] dut_first_start;
+    logic [63:0] dut_last_end;
+    seq_t        dut_last;
+    int unsigned leading;
+    int unsigned trailing;
+    bring_up();
+
+    // Peer sends flits 0 to 2, DUT sends nothing
+    for (int i = 0; i < 3; i++) send_to_peer(SLOTS);
+    drain();
+
+    // DUT sends its own flits, then reports a further peer flit
+    for (int i = 0; i < 3; i++) send_to_dut(SLOTS);
+    drain();
+    send_to_peer(SLOTS);
+    drain();
+
+    dut_first_start = '0;
+    dut_last_end    = '0;
+    foreach (u_peer.dut_log[i])
+      if (u_peer.dut_log[i].hdr.ftype == FLIT_PAYLOAD) begin
+        if (dut_first_start == 0) dut_first_start = u_peer.dut_log[i].start_cycle;
+        dut_last_end = u_peer.dut_log[i].end_cycle;
+        dut_last     = u_peer.dut_log[i].hdr.seq;
+      end
+    if (dut_first_start == 0) fail("DUT sent no payload flit");
+    leading = 0;
+    trailing  = 0;
+    foreach (u_peer.dut_log[i]) begin
+      if (u_peer.dut_log[i].hdr.ftype == FLIT_INIT) continue;
+      if (u_peer.dut_log[i].hdr.nak != 0)
+        fail($sformatf("DUT sent NAK offset %0d", u_peer.dut_log[i].hdr.nak));
+      if (u_peer.dut_log[i].hdr.ftype != FLIT_CONTROL) continue;
+      if (u_peer.dut_log[i].start_cycle < dut_first_start) begin
+        if (u_peer.dut_log[i].hdr.seq != 10'd1023)
+          fail($sformatf("DUT control flit sequence %0d before its first payload flit",
+                         u_peer.dut_log[i].hdr.seq));
+        leading++;
+      end else if (u_peer.dut_log[i].start_cycle > dut_last_end) begin
+        if (u_peer.dut_log[i].hdr.seq != dut_last)
+          fail($sformatf("DUT control flit sequence %0d after its last flit %0d",
+                         u_peer.dut_log[i].hdr.seq, dut_last));
+        trailing++;
+      end
+    end
+    if (leading == 0) fail("no DUT control flit before its first payload flit");
+    if (trailing == 0) fail("no DUT control flit after its last payload flit");
+    foreach (u_peer.peer_log[i])
+      if (u_peer.peer_log[i].hdr.ftype != FLIT_INIT && u_peer.peer_log[i].hdr.nak != 0)
+        fail("peer sent a NAK");
+    if (u_peer.gap_log.size() != 0) fail("peer saw a gap in the DUT flits");
+    finish_test($sformatf("%0d DUT control flits with sequence 1023, %0d with sequence %0d",
+                          leading, trailing, dut_last));
+  endtask
+
+  // The DUT is reset between its init flit with seen set and the peer's answer
+  task automatic test_old_session_init();
+    logic [63:0] release_at;
+    logic [63:0] restart_at;
+    logic [63:0] up_at;
+    int unsigned old_payload;
+    int unsigned slots_at_reset;
+
+    // The peer loses init flits with seen clear, so the DUT sends one with seen set
+    u_peer.ignore_unseen = 1'b1;
+    u_peer.answer_delay  = RESET_CYCLES + 16;
+    for (int i = 0; i < 24; i++) send_to_peer(SLOTS);
+    rst_n = 1'b0;
+    wait_cycles(RESET_CYCLES);
+    @(negedge clk);
+    rst_n = 1'b1;
+    configure();
+    `WAIT_UNTIL(u_peer.is_up(), BRING_UP_LIMIT, "the peer to go up on the DUT init flit")
+    if (u_peer.dut_log[u_peer.dut_log.size() - 1].hdr.pmsg[1:0] != 2'b01)
+      fail("the peer went up on a DUT flit other than an init flit with seen set and up clear");
+
+    // DUT reset before the answer and the old-session payload arrive
+    reset_dut(RESET_CYCLES);
+    release_at     = cycle;
+    slots_at_reset = sink_slots;
+    configure();
+    wait_cycles(200);
+    u_peer.ignore_unseen = 1'b0;
+    `WAIT_UNTIL(!u_peer.is_up(), 2000, "the peer to restart on the DUT init flit")
+    restart_at = cycle;
+    forbid_old_session();
+    old_payload = peer_payload_between(release_at, restart_at);
+    if (old_payload == 0) fail("no old-session payload flit reached the DUT");
+
+    watch_quiet(release_at, up_at);
+    if (sink_slots != slots_at_reset) fail("DUT delivered slots before the new session");
+    wait_link_up();
+    check_new_session(release_at, 0, 2);
+    expect_counter(CNT_LINK_UP, 1, 1, "LINK_UP");
+    expect_counter(CNT_PEER_RESET, 0, 0, "PEER_RESET");
+    for (int i = 0; i < 5; i++) begin
+      send_to_dut(rand_range(1, MSG_MAX_SLOTS));
+      send_to_peer(SLOTS);
+    end
+    finish_test($sformatf("%0d old-session payload flits ignored, up %0d cycles after the reset",
+                          old_payload, up_at - release_at));
+  endtask
+
+  // The DUT is reset briefly under traffic in both directions
+  task automatic test_dut_reset();
+    logic [63:0] release_at;
+    logic [63:0] up_at;
+    int unsigned peer_ups;
+    int unsigned slots_at_reset;
+    int unsigned old_payload;
+    int unsigned target;
+    logic [63:0] restart_at;
+    bring_up();
+    feed_traffic();
+    `WAIT_UNTIL(u_peer.tx_new_total >= 40 && u_peer.dut_new_total >= 40, 8000, "traffic")
+    wait_cycles(rand_range(0, 64));
+
+    // Reset of three cycles, with the first DUT init flit lost on the channel
+    peer_ups = u_peer.link_ups;
+    @(negedge clk);
+    lose_dut_messages();
+    u_peer.ignore_unseen = 1'b1;
+    rst_n = 1'b0;
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n          = 1'b1;
+    release_at     = cycle;
+    slots_at_reset = sink_slots;
+    configure();
+    wait_cycles(150);
+    u_peer.ignore_unseen = 1'b0;
+    `WAIT_UNTIL(!u_peer.is_up(), 2000, "the peer to restart on the DUT init flit")
+    restart_at = cycle;
+    forbid_old_session();
+    old_payload = peer_payload_between(release_at, restart_at);
+
+    watch_quiet(release_at, up_at);
+    if (sink_slots != slots_at_reset) fail("DUT delivered slots before the new session");
+    wait_link_up();
+    check_new_session(release_at, peer_ups, 1);
+    expect_counter(CNT_LINK_UP, 1, 1, "LINK_UP");
+    expect_counter(CNT_PEER_RESET, 0, 0, "PEER_RESET");
+
+    // Traffic in the new session
+    target = u_peer.tx_new_total + 40;
+    `WAIT_UNTIL(u_peer.tx_new_total >= target, 8000, "traffic in the new session")
+    feed_stop = 1'b1;
+    finish_test($sformatf("%0d old-session payload flits after the reset, up %0d cycles after it",
+                          old_payload, up_at - release_at));
+  endtask
+
+  // ===========================================================================
+  // Tagged width codes
+  // ===========================================================================
+  task automatic test_width_stale_ack();
+    logic [63:0]       mark;
+    logic [63:0]       held_at;
+    logic [PMSG_W-1:0] codes[$];
+    logic [63:0]       ends[$];
+    int unsigned       changes;
+    int unsigned       requests;
+    cfg_width_timeout = 300;
+    bring_up();
+    settle_x8();
+    dut_pmsgs(0, codes, ends);
+    if (codes.size() == 0 || codes[0] != PMSG_REQ_X8)
+      fail("first DUT width request after link-up is not REQ_X8 with tag 0");
+    read_counter(CNT_WIDTH_CHANGE, changes);
+
+    // Acknowledges with no request outstanding
+    mark = cycle;
+    u_peer.send_pmsg(PMSG_ACK_X4);
+    u_peer.send_pmsg(PMSG_ACK1_X4);
+    u_peer.send_pmsg(PMSG_ACK1_X2);
+    wait_cycles(WIDTH_REACTION);
+    some_traffic();
+    if (dut_flits_at_other_width(mark, cycle, 8) != 0)
+      fail("DUT changed width on an acknowledge with no request outstanding");
+    expect_width(8, 1'b0, "acknowledges with no request");
+
+    // Request x4, answered with the wrong tag or width
+    u_peer.width_hold = 1'b1;
+    mark = cycle;
+    apb_write(REG_CTRL, 32'h0000_0001);
+    `WAIT_UNTIL(u_peer.held_requests.size() > 0, 2000, "the DUT width request")
+    if (u_peer.held_requests[0] != PMSG_REQ1_X4)
+      fail($sformatf("DUT width request code %0d, expected REQ1_X4 (11)",
+                     u_peer.held_requests[0]));
+    held_at = cycle;
+    u_peer.send_pmsg(PMSG_ACK_X4);
+    u_peer.send_pmsg(PMSG_ACK1_X2);
+    u_peer.send_pmsg(PMSG_ACK1_X8);
+    wait_cycles(2 * 300);
+    some_traffic();
+    if (dut_flits_at_other_width(mark, cycle, 8) != 0)
+      fail("DUT changed width on an acknowledge with the wrong tag or width");
+    expect_width(8, 1'b1, "acknowledges with the wrong tag or width");
+    requests = u_peer.held_requests.size();
+    foreach (u_peer.held_requests[i])
+      if (u_peer.held_requests[i] != PMSG_REQ1_X4)
+        fail($sformatf("DUT repeated its request with code %0d", u_peer.held_requests[i]));
+    if (requests < 2) fail("DUT did not repeat its request after the width timeout");
+
+    // Matching acknowledge
+    mark = cycle;
+    u_peer.release_width_answers();
+    `WAIT_UNTIL(u_peer.dut_wire_lanes == 4 && u_peer.tx_lanes == 4, 2000, "the switch to x4")
+    some_traffic();
+    expect_width(4, 1'b0, "matching acknowledge");
+    expect_counter(CNT_WIDTH_CHANGE, changes + 1, changes + 1, "WIDTH_CHANGE");
+
+    // Acknowledges after the request completed
+    mark = cycle;
+    u_peer.send_pmsg(PMSG_ACK1_X4);
+    u_peer.send_pmsg(PMSG_ACK_X8);
+    u_peer.send_pmsg(PMSG_ACK1_X8);
+    wait_cycles(WIDTH_REACTION);
+    some_traffic();
+    if (dut_flits_at_other_width(mark, cycle, 4) != 0)
+      fail("DUT changed width on an acknowledge after its request completed");
+    expect_width(4, 1'b0, "acknowledges after completion");
+    expect_counter(CNT_WIDTH_CHANGE, changes + 1, changes + 1, "WIDTH_CHANGE");
+    finish_test($sformatf("%0d DUT requests for x4 before the matching acknowledge", requests));
+  endtask
+
+  task automatic test_width_repeat();
+    logic [63:0]       mark;
+    logic [PMSG_W-1:0] codes[$];
+    logic [63:0]       ends[$];
+    int unsigned       changes;
+    int unsigned       acks;
+    int unsigned       requests;
+    cfg_width_timeout = 300;
+    bring_up();
+    settle_x8();
+    read_counter(CNT_WIDTH_CHANGE, changes);
+
+    // Peer requests x2 with tag 0
+    mark = cycle;
+    u_peer.request_width(2);
+    `WAIT_UNTIL(u_peer.tx_lanes == 2 && u_peer.dut_wire_lanes == 2, 2000, "the switch to x2")
+    dut_pmsgs(mark, codes, ends);
+    if (codes.size() == 0 || codes[0] != PMSG_ACK_X2)
+      fail($sformatf("DUT answered REQ_X2 with code %0d, expected ACK_X2 (7)",
+                     codes.size() ? codes[0] : 0));
+    some_traffic();
+    expect_width(2, 1'b0, "peer request");
+    expect_counter(CNT_WIDTH_CHANGE, changes + 1, changes + 1, "WIDTH_CHANGE");
+
+    // Repeat of the answered request
+    mark = cycle;
+    u_peer.send_pmsg(PMSG_REQ_X2);
+    wait_cycles(WIDTH_REACTION);
+    some_traffic();
+    dut_pmsgs(mark, codes, ends);
+    if (codes.size() != 1 || codes[0] != PMSG_ACK_X2)
+      fail($sformatf("DUT sent %0d power messages after the repeat, expected one ACK_X2",
+                     codes.size()));
+    if (dut_flits_at_other_width(mark, cycle, 2) != 0)
+      fail("DUT changed width on the repeated request");
+    expect_counter(CNT_WIDTH_CHANGE, changes + 1, changes + 1, "WIDTH_CHANGE");
+
+    // Late repeat while the DUT request for x4 is outstanding
+    u_peer.width_hold = 1'b1;
+    mark = cycle;
+    apb_write(REG_CTRL, 32'h0000_0001);
+    `WAIT_UNTIL(u_peer.held_requests.size() > 0, 2000, "the DUT width request")
+    if (u_peer.held_requests[0] != PMSG_REQ1_X4)
+      fail($sformatf("DUT width request code %0d, expected REQ1_X4 (11)",
+                     u_peer.held_requests[0]));
+    u_peer.send_pmsg(PMSG_REQ_X2);
+    wait_cycles(2 * 300);
+    some_traffic();
+    dut_pmsgs(mark, codes, ends);
+    acks     = 0;
+    requests = 0;
+    foreach (codes[i]) begin
+      if (codes[i] == PMSG_ACK_X2) acks++;
+      else if (codes[i] == PMSG_REQ1_X4) requests++;
+      else fail($sformatf("DUT sent power message %0d during its x4 request", codes[i]));
+    end
+    if (acks != 1) fail($sformatf("DUT acknowledged the late repeat %0d times", acks));
+    if (requests < 2) fail("DUT dropped its x4 request on the late repeat");
+    if (dut_flits_at_other_width(mark, cycle, 2) != 0)
+      fail("DUT changed width on the late repeat");
+    expect_width(2, 1'b1, "late repeat");
+
+    // Peer answers the x4 request
+    u_peer.release_width_answers();
+    `WAIT_UNTIL(u_peer.dut_wire_lanes == 4 && u_peer.tx_lanes == 4, 2000, "the switch to x4")
+    some_traffic();
+    expect_width(4, 1'b0, "x4 acknowledged");
+    expect_counter(CNT_WIDTH_CHANGE, changes + 2, changes + 2, "WIDTH_CHANGE");
+    finish_test($sformatf("%0d DUT requests for x4 across the late repeat", requests));
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
     cycle              = '0;
     tb_errors          = 0;
+
+    // A falling edge before the first clock, so the asynchronous reset acts
+    // whatever the initial state
+    rst_n              = 1'b1;
+    #(CLK_PERIOD / 4);
     rst_n              = 1'b0;
     psel               = 1'b0;
     penable            = 1'b0;
@@ -959,6 +1651,7 @@ module tb_peer;
     sink_aborts        = 0;
     cfg_replay_timeout = '0;
     cfg_credit_timeout = '0;
+    cfg_width_timeout  = '0;
     s_axis_tvalid      = 1'b0;
     m_axis_tready      = 1'b0;
 
@@ -966,6 +1659,7 @@ module tb_peer;
     if (!$value$plusargs("name=%s", test_name)) test_name = test_kind;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 100000;
+    if (!$value$plusargs("lanes=%d", link_lanes)) link_lanes = 8;
     if ($test$plusargs("verbose")) u_peer.verbose = 1'b1;
     rand_state = 32'h9e37_79b9 ^ seed;
     void'(rand32());
@@ -986,6 +1680,14 @@ module tb_peer;
       "credit_hold":    test_credit_hold();
       "credit_req":     test_credit_req();
       "peer_reset":     test_peer_reset();
+      "full_buffer_ack": test_full_buffer_ack();
+      "ack_cancels_replay": test_ack_cancels_replay();
+      "nak_wrap":       test_nak_wrap();
+      "ctrl_seq":       test_ctrl_seq();
+      "old_session_init": test_old_session_init();
+      "dut_reset":      test_dut_reset();
+      "width_stale_ack": test_width_stale_ack();
+      "width_repeat":   test_width_repeat();
       default:          fail($sformatf("unknown test %s", test_kind));
     endcase
   end

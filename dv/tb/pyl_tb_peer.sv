@@ -25,6 +25,8 @@ module pyl_tb_peer
   // ===========================================================================
   // Types
   // ===========================================================================
+  localparam logic [PMSG_W-1:0] PMSG_UNUSED = 4'd4;
+
   typedef enum int {
     PEER_INIT,
     PEER_UP
@@ -90,6 +92,11 @@ module pyl_tb_peer
   bit          credit_hold      = 1'b0;
   bit          replay_hold      = 1'b0;
   bit          new_hold         = 1'b0;
+  bit          nak_hold         = 1'b0;
+  bit          report_now       = 1'b0;
+  bit          width_hold       = 1'b0;
+  bit          ignore_unseen    = 1'b0;
+  int unsigned answer_delay     = 0;
   bit          check_dut_fec    = 1'b1;
   bit          check_phy        = 1'b1;
   bit          check_wire       = 1'b1;
@@ -111,6 +118,7 @@ module pyl_tb_peer
   int unsigned      dut_init_count;
   int unsigned      dut_retrain_msgs;
   int unsigned      dut_credit_reqs;
+  int unsigned      stale_width_acks;
   int unsigned      dut_naks     [int];
   int unsigned      rx_dups;
   int unsigned      dut_new_total;
@@ -131,6 +139,7 @@ module pyl_tb_peer
   // Init handshake
   bit               seen;
   bit               init_answer;
+  logic [63:0]      answer_at;
   int unsigned      init_timer;
 
   // Receive side
@@ -169,7 +178,12 @@ module pyl_tb_peer
   logic [63:0]      replay_timer_start;
   slot_t            tx_slots     [$];
   logic [PMSG_W-1:0] pmsg_queue  [$];
+  int unsigned      pmsg_lanes   [$];
   int unsigned      width_request;
+  bit               request_tag;
+  bit               answered;
+  bit               answered_tag;
+  logic [PMSG_W-1:0] held_requests [$];
   int unsigned      retrain_wait;
   flit_bits_t       raw_queue    [$];
   tx_fault_t        tx_faults    [$];
@@ -234,6 +248,22 @@ module pyl_tb_peer
       8'h0f:   return 4;
       8'h03:   return 2;
       default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned width_lanes_of(width_e width);
+    case (width)
+      WIDTH_X8: return 8;
+      WIDTH_X4: return 4;
+      default:  return 2;
+    endcase
+  endfunction
+
+  function automatic width_e lanes_width(int unsigned lanes);
+    case (lanes)
+      8:       return WIDTH_X8;
+      4:       return WIDTH_X4;
+      default: return WIDTH_X2;
     endcase
   endfunction
 
@@ -324,17 +354,27 @@ module pyl_tb_peer
     forced_nak.push_back(seq);
   endfunction
 
-  function automatic void send_pmsg(logic [PMSG_W-1:0] pmsg);
+  // A power message with no effect on the peer state, switch_lanes aside
+  function automatic void send_pmsg(logic [PMSG_W-1:0] pmsg, int unsigned switch_lanes = 0);
     pmsg_queue.push_back(pmsg);
+    pmsg_lanes.push_back(switch_lanes);
   endfunction
 
+  // New width request, its tag toggled from the previous one
   function automatic void request_width(int unsigned lanes);
     width_request = lanes;
-    case (lanes)
-      8:       pmsg_queue.push_back(PMSG_REQ_X8);
-      4:       pmsg_queue.push_back(PMSG_REQ_X4);
-      default: pmsg_queue.push_back(PMSG_REQ_X2);
-    endcase
+    request_tag   = !request_tag;
+    send_pmsg(pmsg_req(lanes_width(lanes), request_tag));
+  endfunction
+
+  function automatic void repeat_width_request();
+    if (width_request != 0) send_pmsg(pmsg_req(lanes_width(width_request), request_tag));
+  endfunction
+
+  // Width requests of the DUT held by width_hold are answered now
+  function automatic void release_width_answers();
+    width_hold = 1'b0;
+    while (held_requests.size() > 0) answer_width(held_requests.pop_front());
   endfunction
 
   // A copy of an earlier payload flit, for duplicate and window tests
@@ -385,6 +425,10 @@ module pyl_tb_peer
     flits_since_report = 0;
     retrain_wait       = 0;
     width_request      = 0;
+    request_tag        = 1'b1;
+    answered           = 1'b0;
+    answered_tag       = 1'b0;
+    held_requests.delete();
     for (int i = 0; i < WINDOW; i++) begin
       rx_held[i]  = 1'b0;
       nak_sent[i] = 1'b0;
@@ -406,6 +450,7 @@ module pyl_tb_peer
     init_timer  = 0;
     tx_switch_lanes = 2;
     pmsg_queue.delete();
+    pmsg_lanes.delete();
     fresh_state();
 
     // Cut message from the DUT
@@ -459,16 +504,19 @@ module pyl_tb_peer
     end
 
     // Power message
-    case (hdr.pmsg)
-      PMSG_REQ_X8: pmsg_queue.push_back(PMSG_ACK_X8);
-      PMSG_REQ_X4: pmsg_queue.push_back(PMSG_ACK_X4);
-      PMSG_REQ_X2: pmsg_queue.push_back(PMSG_ACK_X2);
-      PMSG_ACK_X8, PMSG_ACK_X4, PMSG_ACK_X2: begin
-        if (width_request != 0) begin
-          tx_switch_lanes = width_request;
-          width_request   = 0;
-        end
+    if (pmsg_is_req(hdr.pmsg)) begin
+      if (width_hold) held_requests.push_back(hdr.pmsg);
+      else answer_width(hdr.pmsg);
+    end else if (pmsg_is_ack(hdr.pmsg)) begin
+      if (width_request != 0 && width_lanes_of(pmsg_width(hdr.pmsg)) == width_request &&
+          pmsg_tag(hdr.pmsg) == request_tag) begin
+        tx_switch_lanes = width_request;
+        width_request   = 0;
+      end else begin
+        stale_width_acks++;
       end
+    end
+    case (hdr.pmsg)
       PMSG_RETRAIN: begin
         dut_retrain_msgs++;
         retrain_wait = retrain_gap;
@@ -479,6 +527,29 @@ module pyl_tb_peer
       end
       default: ;
     endcase
+  endfunction
+
+  // Responder side of the width negotiation
+  function automatic void answer_width(logic [PMSG_W-1:0] code);
+    int unsigned lanes;
+    bit          tag;
+    lanes = width_lanes_of(pmsg_width(code));
+    tag   = pmsg_tag(code);
+
+    // Repeat of the request answered last
+    if (answered && tag == answered_tag) begin
+      send_pmsg(pmsg_ack(pmsg_width(code), tag));
+      return;
+    end
+
+    // Crossing requests, the narrower wins
+    if (width_request != 0) begin
+      if (lanes > width_request) return;
+      if (lanes < width_request) width_request = 0;
+    end
+    answered     = 1'b1;
+    answered_tag = tag;
+    send_pmsg(pmsg_ack(pmsg_width(code), tag), lanes);
   endfunction
 
   function automatic void see_sequence(seq_t seq, bit from_control);
@@ -587,6 +658,10 @@ module pyl_tb_peer
       dut_wire_next = '0;
       dut_new_count = '0;
     end
+
+    // Lost on the channel
+    if (ignore_unseen && !init_seen) return;
+    answer_at = cycle + answer_delay;
     if (state == PEER_INIT) begin
       seen = 1'b1;
       if (init_seen) begin
@@ -614,6 +689,7 @@ module pyl_tb_peer
           error($sformatf("DUT init flit header %h or payload not as specified", hdr));
       end
       FLIT_CONTROL: begin
+        if (hdr.pmsg == PMSG_UNUSED) error("DUT control flit with the unused power message 4");
         if (hdr.first != NO_FIRST || hdr.slots != 0 || payload != '0)
           error($sformatf("DUT control flit header %h or payload not as specified", hdr));
         if (hdr.seq != seq_t'(dut_wire_next - 1'b1))
@@ -621,6 +697,7 @@ module pyl_tb_peer
                           hdr.seq, seq_t'(dut_wire_next - 1'b1)));
       end
       FLIT_PAYLOAD: begin
+        if (hdr.pmsg == PMSG_UNUSED) error("DUT payload flit with the unused power message 4");
         if (hdr.slots == 0 || hdr.slots > SLOTS)
           error($sformatf("DUT payload flit %0d with slot count %0d", hdr.seq, hdr.slots));
         else if ((payload >> (SLOT_W * hdr.slots)) != '0)
@@ -708,7 +785,7 @@ module pyl_tb_peer
       missing = forced_nak.pop_front();
       offset  = seq_dist(missing, ack_field);
       if (offset >= 1 && offset <= WINDOW) nak_field = nak_t'(offset);
-    end else if (nak_candidate(missing)) begin
+    end else if (!nak_hold && nak_candidate(missing)) begin
       offset = seq_dist(missing, ack_field);
       if (offset >= 1 && offset <= WINDOW) begin
         nak_field = nak_t'(offset);
@@ -721,12 +798,8 @@ module pyl_tb_peer
     pmsg = PMSG_NONE;
     if (pmsg_queue.size() > 0) begin
       pmsg = pmsg_queue.pop_front();
-      case (pmsg)
-        PMSG_ACK_X8: tx_switch_lanes = 8;
-        PMSG_ACK_X4: tx_switch_lanes = 4;
-        PMSG_ACK_X2: tx_switch_lanes = 2;
-        default: ;
-      endcase
+      if (pmsg_lanes[0] != 0) tx_switch_lanes = pmsg_lanes[0];
+      void'(pmsg_lanes.pop_front());
     end
 
     hdr = make_hdr(ftype, seq, ack_field, nak_field, credit_field, pmsg, first, slots);
@@ -734,6 +807,7 @@ module pyl_tb_peer
     reported_credit    = credit_field;
     dup_pending        = 1'b0;
     credit_answer      = 1'b0;
+    report_now         = 1'b0;
     progress           = 1'b0;
     flits_since_report = 0;
     return hdr;
@@ -742,8 +816,8 @@ module pyl_tb_peer
   function automatic bit control_needed();
     seq_t missing;
     bit   unreported;
-    if (nak_candidate(missing) || forced_nak.size() > 0 || pmsg_queue.size() > 0 ||
-        credit_answer || dup_pending)
+    if ((!nak_hold && nak_candidate(missing)) || forced_nak.size() > 0 ||
+        pmsg_queue.size() > 0 || credit_answer || dup_pending || report_now)
       return 1'b1;
     unreported = (!ack_hold && rx_ack != reported_ack) ||
         (!credit_hold && credit_ret != reported_credit);
@@ -896,6 +970,7 @@ module pyl_tb_peer
       return;
     end
     if (init_answer) begin
+      if (cycle < answer_at) return;
       init_answer = 1'b0;
       start_init();
       return;
@@ -927,6 +1002,9 @@ module pyl_tb_peer
   function automatic void tx_step();
     int unsigned base;
     drive_valid = '0;
+
+    // A reset of the DUT returns its lanes to x2 and cuts a flit on the wire
+    if (!rst_ni && tx_busy && tx_flit_lanes > 2) tx_busy = 1'b0;
 
     // A flit starts only on lanes that the DUT has enabled and the PHY reports ready
     if (!tx_busy && rst_ni &&
@@ -1044,6 +1122,7 @@ module pyl_tb_peer
     dut_wire_next   = '0;
     dut_new_count   = '0;
     dut_init_count  = 0;
+    answer_at       = '0;
     dut_wire_lanes  = 0;
     dut_new_total   = 0;
     tx_new_total    = 0;
