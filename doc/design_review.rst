@@ -127,7 +127,8 @@ The findings are listed in the table below.
      - High
      - After its own reset an end stays in QUIET for longer than a round trip,
        ignoring every received flit (section 8.2).
-     - ``unit/pwr_mgr/pwr_bringup`` (quiet time)
+     - ``peer/old_session_init``, ``peer/dut_reset``, ``peer/dut_reset_x2``,
+       ``unit/pwr_mgr/pwr_bringup`` (quiet time)
    * - 15
      - An awake end transmits into a peer receiver that the PHY parked when
        the peer entered standby, and the flit is lost.

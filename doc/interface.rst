@@ -1035,7 +1035,9 @@ The outcomes below hold wherever two requests meet on one resource.
      - The retransmission goes first, the new flit in the next flit time
    * - An ACK that retires a flit waiting for, or in, retransmission
      - A waiting retransmission is cancelled. One already started completes
-       and the receiver drops it as a duplicate.
+       and the receiver drops it as a duplicate. An ACK takes effect within
+       12 cycles of the last cycle of its flit at the PHY receive port, so no
+       retransmission of a retired flit starts later than that.
    * - A NAK for the flit whose header carried the ACK
      - ACK first, then NAK, from the same header. A NAK offset is relative to
        the ACK of its own header.
