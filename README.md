@@ -57,8 +57,10 @@ make lint elab test coverage formal mutants
 ```
 
 `make test` writes the FEC and CRC vector files with `dv/scripts/gen_vectors.py`
-and runs every bench in `dv/`. `make model` runs the Murphi models with rumur
-(outside CI).
+and runs every bench in `dv/`. `make coverage` runs the same tests with
+coverage, `make formal` runs the SymbiYosys proofs and `make mutants` the
+mutant table. `make model` (rumur), `make synth` and `make pnr` (OpenROAD flow
+scripts on ASAP7) run outside CI.
 
 ## Measured results
 
@@ -75,6 +77,13 @@ seeds, in the two-instance bench with a 33 and 34 cycle channel delay.
 | First message after wake, PHY wake time 20, 40, 100, 400 | 64 plus the wake time | 73, 89, 153, 453 cycles | `top/wake_w20`, `top/idle_power`, `top/wake_w100`, `top/wake_w400` |
 | Longest stall per width change, x8 to x2 and back | at most 128 cycles | 16 cycles | `top/width_change`, `top/width_change_replay` |
 | Backlogged slots per cycle at x8, x4, x2 | report (ceilings 3.75, 1.875, 0.9375) | 3.71, 1.87, 0.936 | `top/traffic_x8`, `top/traffic_x4`, `top/traffic_x2` |
+
+`make coverage` measured 99.6% of the RTL's line/block points and 99.2% of
+its branch points over every test, with every cover point of the RTL hit.
+`make formal` passes every bounded proof of the retry controller and the
+tracker (depths of 12 to 38 cycles, no induction). `make mutants` kills 29 of
+the 30 deliberate one-line faults of `dv/mutants.tsv`; the survivor is waived
+as equivalent, with its reason.
 
 `make synth` (not in CI) synthesized the whole design for ASAP7 with the
 fakeram and fakeregfile macros: 162,507 cells, worst setup slack +529 ps and
