@@ -139,7 +139,11 @@ def run_one(row, timeout):
     lines = target.read_text().splitlines(keepends=True)
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return ident, "gone", "line changed since the draw"
+        # A line moved by edits above it is found again by its text when unique
+        found = [i for i, line in enumerate(lines) if line.strip() == old]
+        if len(found) != 1:
+            return ident, "gone", "line changed since the draw"
+        index = found[0]
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("".join(lines))
     cmd = [sys.executable, str(work / "dv" / "scripts" / "run_tests.py"), "--build",
