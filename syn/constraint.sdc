@@ -2,11 +2,28 @@
 # constraint.sdc : Timing constraints for the 333 MHz link clock
 # =============================================================================
 
-set clk_period       3000
-set input_delay_max  900
-set input_delay_min  100
-set output_delay_max 900
-set output_delay_min 0
+set clk_period 3000
+
+# Top-level ports of pyl_link, and the unit ports wired straight to them
+set top_input_delay_max   900
+set top_input_delay_min   100
+set top_output_delay_max  900
+set top_output_delay_min  0
+
+# Unit-to-unit ports. The driver keeps 900 ps from its clock to the port and
+# the receiver 1,800 ps from the port to its register, which leaves 300 ps of
+# the 3,000 ps period for the wire between two unit layouts. A path through a
+# unit from input to output gets 3,000 - 1,200 - 2,100 = -300 ps, so any such
+# path fails the unit's own layout.
+set unit_input_delay_max  1200
+set unit_input_delay_min  50
+set unit_output_delay_max 2100
+set unit_output_delay_min -50
+
+set top_port_patterns {
+  rst_ni s_axis_* m_axis_* phy_* psel_i penable_i paddr_i pwrite_i pwdata_i pstrb_i
+  pprot_i prdata_o pready_o pslverr_o irq_o
+}
 
 # =============================================================================
 # Clock
@@ -17,11 +34,29 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # Ports
 # =============================================================================
 set data_inputs [all_inputs -no_clocks]
+set all_outs    [all_outputs]
 
-set_input_delay  -clock clk -max $input_delay_max  $data_inputs
-set_input_delay  -clock clk -min $input_delay_min  $data_inputs
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+set_input_delay  -clock clk -max $unit_input_delay_max  $data_inputs
+set_input_delay  -clock clk -min $unit_input_delay_min  $data_inputs
+set_output_delay -clock clk -max $unit_output_delay_max $all_outs
+set_output_delay -clock clk -min $unit_output_delay_min $all_outs
+
+# Top-level ports override the unit budget
+set input_names {}
+foreach port $data_inputs {
+  lappend input_names [get_full_name $port]
+}
+foreach pattern $top_port_patterns {
+  foreach port [get_ports -quiet $pattern] {
+    if { [lsearch -exact $input_names [get_full_name $port]] >= 0 } {
+      set_input_delay  -clock clk -max $top_input_delay_max  $port
+      set_input_delay  -clock clk -min $top_input_delay_min  $port
+    } else {
+      set_output_delay -clock clk -max $top_output_delay_max $port
+      set_output_delay -clock clk -min $top_output_delay_min $port
+    }
+  }
+}
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load 2.0 [all_outputs]
+set_load 2.0 $all_outs
