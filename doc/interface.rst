@@ -641,7 +641,12 @@ flit, and ``CTRL.STANDBY_EN`` is set. It then requests electrical idle within
 sequence state are kept across standby.
 
 An end wakes on a beat at its transmit input, on a nonzero receive valid
-pattern, and on an APB access. It releases electrical idle and sends nothing
+pattern, and on a write of 1 to ``CTRL.WAKE``. The same three events restart a
+running idle count. Any other APB read or write clocks the register unit only,
+so a driver that polls ``STATUS`` or the counters neither wakes a parked end
+nor delays its standby entry. A write of ``CTRL.TARGET_WIDTH`` in standby is
+held and takes effect after the next wake, so software that needs the new
+width at once also writes ``CTRL.WAKE``. A woken end releases electrical idle and sends nothing
 until the PHY drops the acknowledge. The PHY drops the acknowledge only when the
 lanes can carry a flit to the peer's receiver, so its wake time is end to end.
 The PHY parks a receiver only while the peer's transmitter is in electrical
@@ -772,7 +777,8 @@ The registers are listed below. Reset values are hexadecimal.
      - RW
      - 00000102
      - [1:0] TARGET_WIDTH (0 x2, 1 x4, 2 x8; a write of 3 is ignored),
-       [8] STANDBY_EN
+       [8] STANDBY_EN, [9] WAKE (write 1 to wake the link from standby and
+       restart the idle count; reads as 0)
    * - 0x008
      - STATUS
      - RO
@@ -1046,7 +1052,10 @@ The outcomes below hold wherever two requests meet on one resource.
    * - A width request during a retrain
      - Held until the retrain ends, then sent
    * - A width request in standby
-     - Held until the next wake
+     - Held until the next wake, which the write itself does not cause
+   * - An APB access other than a write of 1 to ``CTRL.WAKE``, in standby or
+       during the idle count
+     - Completes normally. The end stays in standby and the idle count runs on
    * - Two width requests crossing
      - The narrower wins (section 8.4)
    * - A width write while a request is outstanding
