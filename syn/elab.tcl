@@ -2,18 +2,71 @@
 # elab.tcl : Yosys structural check of the whole design
 # =============================================================================
 
+set units {
+  pyl_tx_packer pyl_retry pyl_link_ctrl pyl_tx_encoder pyl_lane_tx pyl_lane_rx
+  pyl_rx_decoder pyl_rx_tracker pyl_rx_unpacker pyl_pwr_mgr pyl_regs
+}
+set sequential {$dff,$adff,$dffe,$adffe,$sdff,$sdffe,$aldff,$dlatch}
+set build_dir  build/elab
+
 yosys read_slang -Irtl -f rtl/pyl_link.f --top pyl_link --keep-hierarchy
 yosys hierarchy -check -top pyl_link
 yosys proc
 
+# =============================================================================
+# Latches
+# =============================================================================
 # Only the ten clock gates hold a latch
 yosys select -assert-count 10 t:\$dlatch
 yosys select -assert-count 10 pyl_clk_gate*/t:\$dlatch
 
+# =============================================================================
+# Paths through a unit
+# =============================================================================
+# Units stay whole, everything below them is flattened into them. A unit output
+# whose fan-in cone reaches a unit input without passing a register would let a
+# path cross two unit boundaries, which the unit-by-unit layout never times.
+foreach unit $units {
+  yosys setattr -mod -set keep_hierarchy 1 "$unit\$*"
+}
 yosys flatten
 yosys opt_clean
 
+set report [open $build_dir/crossings.txt w]
+set crossings 0
+foreach unit $units {
+  yosys tee -q -o $build_dir/select.txt select -list "$unit\$*/o:*"
+  set channel [open $build_dir/select.txt]
+  set outputs [split [string trim [read $channel]] "\n"]
+  close $channel
+  if { [llength $outputs] == 0 } {
+    error "elab: no outputs found for $unit"
+  }
+  foreach output $outputs {
+    yosys select -set cone $output %ci*:-$sequential
+    yosys tee -q -o $build_dir/select.txt select -list @cone "$unit\$*/i:*" %i
+    set channel [open $build_dir/select.txt]
+    set inputs [string trim [read $channel]]
+    close $channel
+    if { $inputs != "" } {
+      regsub -all {[^ \n]*/} $inputs {} inputs
+      puts $report "$unit [lindex [split $output /] end] <- [join [split $inputs "\n"] { }]"
+      incr crossings
+    }
+  }
+}
+puts $report "unit outputs with a combinational path from a unit input: $crossings"
+close $report
+if { $crossings > 0 } {
+  error "elab: $crossings unit outputs depend combinationally on unit inputs, see $build_dir/crossings.txt"
+}
+
+# =============================================================================
 # Undriven, multiply driven and combinational loops
-yosys tee -o build/elab/check.log check -noinit
+# =============================================================================
+yosys setattr -mod -unset keep_hierarchy
+yosys flatten
+yosys opt_clean
+yosys tee -o $build_dir/check.log check -noinit
 yosys check -assert -noinit
 yosys log "elab: pyl_link clean"
