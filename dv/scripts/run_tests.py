@@ -100,6 +100,8 @@ def main():
     parser.add_argument("--tags", default="", help="comma-separated extra tags to run")
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="benches built and runs started at once")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and cover-property coverage, one .dat per run")
     args = parser.parse_args()
@@ -109,12 +111,11 @@ def main():
         sorted((ROOT / "dv" / "unit").glob("*/tests.txt")) + sorted((ROOT / "dv").glob("*/tests.txt")))
     benches = [b.parent if b.name == "tests.txt" else b for b in benches]
     known = read_known()
-    jobs = max(1, (os.cpu_count() or 2))
     build_root = ROOT / args.build
 
     passed = failed = expected = 0
     unexpected_pass = []
-    with futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
+    with futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         builds = {b: pool.submit(build, b, build_root / b.name / "obj", 2, args.coverage)
                   for b in benches}
         for bench in benches:
