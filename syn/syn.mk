@@ -23,7 +23,7 @@ define syn_report
 	rm -f $(SYN_BUILD)/$(1)_$(2).rpt
 	$(call syn_flow,$(1)) run RUN_SCRIPT=$(SYN_TIMING) RUN_LOG_NAME_STEM=timing_$(2) \
 	  TIMING_STAGE=$(2) TIMING_REPORT=$(SYN_BUILD)/$(1)_$(2).rpt
-	for section in $(SYN_SECTIONS); do \
+	for section in $(SYN_SECTIONS) $(3); do \
 	  grep -q "^== $$section\$$" $(SYN_BUILD)/$(1)_$(2).rpt \
 	    || { echo "$(1): section $$section missing from $(1)_$(2).rpt"; exit 1; }; \
 	done
@@ -41,7 +41,9 @@ syn-flow-check:
 synth: syn-flow-check
 	mkdir -p $(SYN_BUILD)
 	$(call syn_flow,pyl_link) synth
-	$(call syn_report,pyl_link,synth)
+	$(call syn_report,pyl_link,synth,crossings)
+	grep -q "^paths through a unit 0$$" $(SYN_BUILD)/pyl_link_synth.rpt \
+	  || { echo "pyl_link: paths through a unit, see pyl_link_synth.rpt"; exit 1; }
 
 # =============================================================================
 # Layout, unit by unit, outside CI
@@ -59,6 +61,6 @@ pnr: syn-flow-check
 
 .PHONY: syn-pnr-report
 syn-pnr-report:
-	$(call syn_report,$(SYN_TOP),final)
+	$(call syn_report,$(SYN_TOP),final,layout)
 	grep -q "^signoff clean" $(SYN_BUILD)/$(SYN_TOP)_final.rpt \
 	  || { echo "$(SYN_TOP): layout not clean, see $(SYN_TOP)_final.rpt"; exit 1; }

@@ -231,6 +231,30 @@ set register_ends [find_timing_paths -path_delay max -scenes WC \
   -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack]
 list_paths $out $register_ends $path_count
 
+# =============================================================================
+# Paths through a unit, on the hierarchical netlist of synthesis
+# =============================================================================
+# Unit layouts time each unit alone, so a path that enters and leaves one unit
+# is never timed after placement. The list must be empty.
+if { $stage == "synth" } {
+  set crossings_file $report_file.crossings
+  file delete -force $crossings_file
+  set ::env(CROSSINGS_REPORT) $crossings_file
+  exec sta -no_splash -exit [file join [file dirname [info script]] crossings.tcl] \
+    > $report_file.crossings.log 2>@1
+  set channel [open $crossings_file r]
+  set crossings [read $channel]
+  close $channel
+  if { ![regexp {paths through a unit ([0-9]+)} $crossings -> crossing_count] } {
+    error "crossings report has no total"
+  }
+  section $out crossings
+  puts -nonewline $out $crossings
+  if { $crossing_count > 0 } {
+    set signoff 0
+  }
+}
+
 section $out detail_WC
 close $out
 report_checks -path_delay max -scenes WC -group_path_count 3 -fields {fanout} \
@@ -250,8 +274,13 @@ if { $stage != "synth" } {
   close $channel
   set routed [design_is_routed]
 
+  set core     [$block getCoreArea]
+  set dbu      [$block getDbUnitsPerMicron]
+  set core_um2 [expr { double([$core dx]) * [$core dy] / ($dbu * $dbu) }]
+
   set out [open $report_file.tmp a]
   section $out layout
+  puts $out [format "core area %.1f um2" $core_um2]
   puts $out "router DRC violations $drc_count"
   puts $out "all nets routed $routed"
   if { $signoff && $drc_count == 0 && $routed } {
