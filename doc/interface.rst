@@ -659,7 +659,13 @@ running idle count. Any other APB read or write clocks the register unit only,
 so a driver that polls ``STATUS`` or the counters neither wakes a parked end
 nor delays its standby entry. A write of ``CTRL.TARGET_WIDTH`` in standby is
 held and takes effect after the next wake, so software that needs the new
-width at once also writes ``CTRL.WAKE``. A woken end releases electrical idle and sends nothing
+width at once also writes ``CTRL.WAKE``.
+
+Between the expiry of the idle count and the electrical-idle request, a wake
+event, a received flit or the start of a width change cancels the entry, and
+the count starts again once the idle condition holds. A wake event after the
+request is kept until the PHY acknowledges electrical idle, and the end then
+wakes at once. A woken end releases electrical idle and sends nothing
 until the PHY drops the acknowledge. The PHY drops the acknowledge only when the
 lanes can carry a flit to the peer's receiver, so its wake time is end to end.
 The PHY parks a receiver only while the peer's transmitter is in electrical
@@ -1068,7 +1074,9 @@ The outcomes below hold wherever two requests meet on one resource.
      - Held until the next wake, which the write itself does not cause
    * - An APB access other than a write of 1 to ``CTRL.WAKE``, in standby or
        during the idle count
-     - Completes normally. The end stays in standby and the idle count runs on
+     - Completes normally. The end stays in standby and the idle count runs
+       on, except that a ``CTRL.TARGET_WIDTH`` write while the end is up starts
+       a width change, which stops the count (section 8.4)
    * - Two width requests crossing
      - The narrower wins (section 8.4)
    * - A width write while a request is outstanding
