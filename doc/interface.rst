@@ -753,6 +753,12 @@ with ``pslverr_o`` set and changes nothing. Reserved bits read as 0 and ignore
 writes. A counter written in the cycle it increments takes the written value
 plus that cycle's increment, so no event is lost. Counters wrap at 2^32.
 
+The read data and ``pslverr_o`` are decoded in the setup phase. A read
+therefore returns the value that the register holds in the setup phase, and an
+event in that cycle shows from the next read on. ``STATUS`` is itself a
+snapshot one cycle old, so a read of it shows the end in the cycle before the
+setup phase.
+
 11.2 Map
 --------
 

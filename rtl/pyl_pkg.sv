@@ -246,6 +246,7 @@ package pyl_pkg;
     width_e target_width;
     logic   target_width_wr;
     logic   standby_en;
+    logic   wake;
     timer_t hold;
     timer_t ack_cycles;
     logic [7:0] ack_flits;

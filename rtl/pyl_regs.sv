@@ -85,6 +85,8 @@ module pyl_regs
   logic                    target_width_wr_d;
   logic                    standby_en_q;
   logic                    standby_en_d;
+  logic                    wake_q;
+  logic                    wake_d;
   logic   [      IRQS-1:0] irq_status_q;
   logic   [      IRQS-1:0] irq_status_d;
   logic   [      IRQS-1:0] irq_enable_q;
@@ -98,6 +100,8 @@ module pyl_regs
   logic   [           7:0] ack_flits_d;
   logic   [ COUNTER_W-1:0] counter_q         [COUNTERS];
   logic   [ COUNTER_W-1:0] counter_d         [COUNTERS];
+  logic   [APB_DATA_W-1:0] rdata_q;
+  logic                    slverr_q;
 
   // ===========================================================================
   // Access decode
@@ -107,6 +111,7 @@ module pyl_regs
   logic                    write;
   logic                    mapped;
   logic                    read_only;
+  logic                    sample;
   logic                    is_counter;
   logic   [           4:0] counter_index;
   logic   [APB_DATA_W-1:0] strobe_mask;
@@ -183,6 +188,7 @@ module pyl_regs
     target_width_d    = target_width_q;
     target_width_wr_d = 1'b0;
     standby_en_d      = standby_en_q;
+    wake_d            = 1'b0;
     irq_enable_d      = irq_enable_q;
     irq_status_d      = irq_status_q;
     ack_cycles_d      = ack_cycles_q;
@@ -195,7 +201,10 @@ module pyl_regs
         target_width_d    = pwdata_i[1:0];
         target_width_wr_d = 1'b1;
       end
-      if (pstrb_i[1]) standby_en_d = pwdata_i[8];
+      if (pstrb_i[1]) begin
+        standby_en_d = pwdata_i[8];
+        wake_d       = pwdata_i[9];
+      end
     end
 
     // Interrupts, set wins over clear
@@ -247,6 +256,7 @@ module pyl_regs
       target_width_q    <= DEF_TARGET_WIDTH;
       target_width_wr_q <= 1'b0;
       standby_en_q      <= 1'b1;
+      wake_q            <= 1'b0;
       irq_status_q      <= '0;
       irq_enable_q      <= '0;
       irq_q             <= 1'b0;
@@ -268,6 +278,7 @@ module pyl_regs
       target_width_q    <= target_width_d;
       target_width_wr_q <= target_width_wr_d;
       standby_en_q      <= standby_en_d;
+      wake_q            <= wake_d;
       irq_status_q      <= irq_status_d;
       irq_enable_q      <= irq_enable_d;
       irq_q             <= |(irq_status_d & irq_enable_d);
@@ -313,18 +324,34 @@ module pyl_regs
     endcase
   end
 
-  assign prdata_o = (psel_i && !pwrite_i) ? rdata : '0;
+  // Address and direction are stable from the setup phase, so the read data and the error are
+  // taken there and presented from registers in the access phase. The wait state after reset
+  // samples again.
+  assign sample = psel_i && !(penable_i && pready_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q  <= '0;
+      slverr_q <= 1'b0;
+    end else begin
+      rdata_q  <= (sample && !pwrite_i) ? rdata : '0;
+      slverr_q <= sample && (!mapped || (pwrite_i && read_only));
+    end
+  end
+
+  assign prdata_o = rdata_q;
   assign pready_o = pready_q;
-  assign pslverr_o = access && (!mapped || (pwrite_i && read_only));
+  assign pslverr_o = slverr_q;
   assign irq_o = irq_q;
 
-  // The write pulse must clear before the clock stops
-  assign busy_o = !pready_q || target_width_wr_q;
+  // The write pulses must clear before the clock stops
+  assign busy_o = !pready_q || target_width_wr_q || wake_q;
 
   assign cfg_o = '{
           target_width: width_e'(target_width_q),
           target_width_wr: target_width_wr_q,
           standby_en: standby_en_q,
+          wake: wake_q,
           hold: timer_q[T_HOLD],
           ack_cycles: ack_cycles_q,
           ack_flits: ack_flits_q,
@@ -342,8 +369,10 @@ module pyl_regs
   // ===========================================================================
   `PYL_ASSERT(a_penable_after_setup, psel_i && penable_i |-> $past(psel_i))
   `PYL_ASSERT(a_slverr_in_access, pslverr_o |-> psel_i && penable_i)
+  `PYL_ASSERT(a_access_stable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i))
   `PYL_ASSERT(a_width_legal, target_width_q != 2'd3)
   `PYL_ASSERT(a_width_wr_pulse, target_width_wr_q |-> $past(write && word == W_CTRL) && busy_o)
+  `PYL_ASSERT(a_wake_pulse, wake_q |-> $past(write && word == W_CTRL) && busy_o)
   `PYL_ASSERT_KNOWN(a_prdata_known, psel_i && penable_i && !pwrite_i ? prdata_o : '0)
   `PYL_ASSERT_KNOWN(a_irq_known, irq_o)
   `PYL_COVER(c_counter_write_event, write && is_counter && increment[counter_index])

@@ -39,11 +39,13 @@
 #define PYL_QUIET_RESET             0x00000200u
 #define PYL_COUNTER_RESET           0x00000000u
 
-/* CTRL */
+/* CTRL, WAKE reads as 0 */
 #define PYL_CTRL_TARGET_WIDTH_SHIFT 0u
 #define PYL_CTRL_TARGET_WIDTH_MASK  0x00000003u
 #define PYL_CTRL_STANDBY_EN_SHIFT   8u
 #define PYL_CTRL_STANDBY_EN_MASK    0x00000100u
+#define PYL_CTRL_WAKE_SHIFT         9u
+#define PYL_CTRL_WAKE_MASK          0x00000200u
 
 /* Width codes of TARGET_WIDTH, TX_WIDTH and RX_WIDTH */
 #define PYL_WIDTH_X2                0u

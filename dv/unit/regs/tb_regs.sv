@@ -147,6 +147,8 @@ module tb_regs;
   logic               exp_irq;
   int unsigned        width_pulses;
   int unsigned        exp_width_pulses;
+  logic               exp_wake;
+  int unsigned        wake_pulses;
 
   function automatic logic [31:0] strobe_mask(logic [3:0] strb);
     for (int b = 0; b < 4; b++) strobe_mask[8*b+:8] = {8{strb[b]}};
@@ -232,6 +234,7 @@ module tb_regs;
     for (int k = 0; k < COUNTERS; k++) exp_counter[k] = '0;
     exp_irq_status = '0;
     exp_irq        = 1'b0;
+    exp_wake       = 1'b0;
   endtask
 
   // Model update at every clock edge out of reset
@@ -268,6 +271,7 @@ module tb_regs;
       end
       exp_rw[rw_index(A_IRQ_STATUS)] = {25'd0, exp_irq_status};
       exp_irq = |(exp_irq_status & exp_rw[rw_index(A_IRQ_ENABLE)][6:0]);
+      exp_wake = write && paddr == A_CTRL && pstrb[1] && pwdata[9];
     end
   end
 
@@ -293,6 +297,9 @@ module tb_regs;
       if (!rst_n && irq) fail("irq high in reset");
       if (rst_n && irq !== exp_irq) fail($sformatf("irq_o %b, expected %b", irq, exp_irq));
       if (rst_n && cfg.target_width_wr) width_pulses++;
+      if (rst_n && cfg.wake !== exp_wake)
+        fail($sformatf("cfg_o.wake %b, expected %b", cfg.wake, exp_wake));
+      if (rst_n && cfg.wake) wake_pulses++;
       if (rst_n) begin
         if (cfg.target_width != width_e'(exp_rw[0][1:0]) || cfg.standby_en != exp_rw[0][8])
           fail("cfg_o control fields differ from CTRL");
@@ -309,6 +316,8 @@ module tb_regs;
   // ===========================================================================
   // APB master
   // ===========================================================================
+  // The expected read data is what the register holds in the setup phase, or in the wait
+  // state that follows a reset
   task automatic apb_access(input logic [11:0] addr, input logic write, input logic [31:0] data,
                             input logic [3:0] strb, output logic [31:0] rdata, output logic err,
                             output logic [31:0] expected);
@@ -319,16 +328,18 @@ module tb_regs;
     pwdata  = write ? data : $urandom;
     pstrb   = write ? strb : 4'h0;
     pprot   = 3'($urandom);
+    #1;
+    expected = expected_read(addr);
     @(negedge clk);
     penable = 1'b1;
     #1;
     while (!pready) begin
+      expected = expected_read(addr);
       @(negedge clk);
       #1;
     end
-    rdata    = prdata;
-    err      = pslverr;
-    expected = expected_read(addr);
+    rdata = prdata;
+    err   = pslverr;
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
@@ -575,6 +586,61 @@ module tb_regs;
     check_all();
   endtask
 
+  // CTRL.WAKE pulses once per write of 1, reads as 0, and no other access pulses it
+  task automatic test_wake();
+    wake_pulses = 0;
+    apb_write(A_CTRL, 32'h0000_0302);
+    apb_check(A_CTRL);
+    if (wake_pulses != 1) fail($sformatf("%0d wake pulses after one write of WAKE", wake_pulses));
+    apb_write(A_CTRL, 32'h0000_0200, 4'h1);
+    apb_write(A_CTRL, 32'h0000_0100, 4'h2);
+    apb_write(A_CTRL, 32'h0000_0302, 4'hd);
+    repeat (2) @(negedge clk);
+    if (wake_pulses != 1) fail("a write without WAKE set in byte 1 pulsed it");
+    apb_write(A_CTRL, 32'h0000_0200, 4'h2);
+    apb_write(A_CTRL, 32'h0000_0300, 4'h2);
+    repeat (2) @(negedge clk);
+    if (wake_pulses != 3) fail($sformatf("%0d wake pulses, expected 3", wake_pulses));
+    apb_check(A_CTRL);
+
+    // Reads, writes and errors elsewhere, with events running
+    for (int i = 0; i < 300; i++) begin
+      logic [11:0] addr;
+      addr   = (i % 3 == 0) ? UNMAPPED[$urandom_range(0, 7)] : RW_ADDR[$urandom_range(1, 10)];
+      events = events_t'({$urandom} & {$urandom});
+      if ($urandom_range(0, 1) == 0) apb_check(addr, i % 3 == 0);
+      else apb_write(addr, $urandom, 4'($urandom), i % 3 == 0);
+      apb_check(A_STATUS);
+    end
+    events = '0;
+    if (wake_pulses != 3) fail("an access other than a CTRL write pulsed WAKE");
+    check_all();
+  endtask
+
+  // STATUS and the counters change every cycle, a read returns its setup-phase value
+  task automatic test_sample();
+    fork
+      begin
+        for (int i = 0; i < 2000; i++) begin
+          @(negedge clk);
+          status            = status_t'({$urandom, $urandom});
+          status.link_state = link_state_e'($urandom_range(0, 5));
+          events            = events_t'({$urandom} & {$urandom});
+        end
+        @(negedge clk);
+        events = '0;
+      end
+      begin
+        for (int i = 0; i < 200; i++) begin
+          apb_check(A_STATUS);
+          apb_check(A_COUNTER + 12'(4 * $urandom_range(0, COUNTERS - 1)));
+          apb_check(A_IRQ_STATUS);
+        end
+      end
+    join
+    check_all();
+  endtask
+
   // Setup phase in the first cycle after reset, then a reset in mid-traffic
   task automatic test_first_cycle();
     logic [31:0] rdata;
@@ -645,6 +711,7 @@ module tb_regs;
     status           = '0;
     exp_width_pulses = 0;
     width_pulses     = 0;
+    wake_pulses      = 0;
     model_reset();
 
     // A falling edge, so that the asynchronous reset acts while the gate is shut
@@ -663,6 +730,8 @@ module tb_regs;
       "regs_irq":    test_irq();
       "regs_ctrl":   test_target_width();
       "regs_first":  test_first_cycle();
+      "regs_wake":   test_wake();
+      "regs_sample": test_sample();
       default: begin
         test_reset_values();
         test_read_write();
@@ -671,6 +740,8 @@ module tb_regs;
         test_counters();
         test_irq();
         test_target_width();
+        test_wake();
+        test_sample();
         test_first_cycle();
       end
     endcase
