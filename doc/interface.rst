@@ -644,10 +644,14 @@ An end wakes on a beat at its transmit input, on a nonzero receive valid
 pattern, and on a write of 1 to ``CTRL.WAKE``. The same three events restart a
 running idle count. Any other APB read or write clocks the register unit only,
 so a driver that polls ``STATUS`` or the counters neither wakes a parked end
-nor delays its standby entry. A write of ``CTRL.TARGET_WIDTH`` in standby is
-held and takes effect after the next wake, so software that needs the new
-width at once also writes ``CTRL.WAKE``. A woken end releases electrical idle and sends nothing
-until the PHY drops the acknowledge. The PHY drops the acknowledge only when the
+nor delays its standby entry. A write of ``CTRL.TARGET_WIDTH`` with the width
+in force starts nothing and leaves the count running, while a write of another
+width starts a width change (section 8.4), which ends the idle condition. In
+standby such a write is held and takes effect after the next wake, so software
+that needs the new width at once also writes ``CTRL.WAKE``.
+
+A woken end releases electrical idle and sends nothing until the cycle after
+the PHY drops the acknowledge. The PHY drops the acknowledge only when the
 lanes can carry a flit to the peer's receiver, so its wake time is end to end.
 The PHY parks a receiver only while the peer's transmitter is in electrical
 idle, so an awake end never transmits into a parked receiver. The first message
@@ -660,7 +664,9 @@ wake time.
 Every unit except the power and width manager runs on its own clock gate. A
 unit's enable is raised in the cycle its upstream valid rises, so it is clocked
 in the cycle the work arrives, and it falls when the unit has nothing in flight.
-The testbench reads the ten enables at ``u_pwr_mgr.unit_en_o``. The RAMs are
+Each enable is formed in ``pyl_link`` as the unit's ``busy_o`` or its wake
+term, and the testbench reads the ten enables at the net ``unit_en`` of
+``pyl_link``. The RAMs are
 accessed only with their chip enables.
 
 9 Timers
@@ -1161,12 +1167,18 @@ direction of the data.
      - every unit
      - Link up, restart pulse, retrain replay pulse, transmit hold, transmit
        width, init flit request with its seen and up bits, the expiries of the
-       replay, ACK-bound, NAK and credit timers, the coalescing hold, and the
-       clock enables
+       replay, ACK-bound, NAK and credit timers, and the coalescing hold, all
+       from registers. The transmit hold follows the electrical-idle
+       acknowledge one cycle late.
+   * - ``pyl_link``
+     - ``pyl_pwr_mgr``
+     - The encoder's clock enable and the valid of the beat at the transmit
+       lanes, which keep electrical idle off while a flit is in flight
    * - ``pyl_regs``
      - ``pyl_pwr_mgr`` and units
      - Configuration (``cfg_t``), including a one-cycle pulse on every legal
-       write of the target width; status (``status_t``) and counter events
+       write of the target width and on every write of 1 to ``CTRL.WAKE``;
+       status (``status_t``, registered in the manager) and counter events
        (``events_t``) come back
 
 15.3 Memories

@@ -399,6 +399,8 @@ module pyl_link
     .tx_width_i             (tx_width_cur),
     .rx_width_i             (rx_width_cur),
     .lane_tx_idle_i         (lane_tx_idle),
+    .enc_en_i               (unit_en[UNIT_ENC]),
+    .lane_tx_valid_i        (enc_beat_valid),
     .phy_lane_en_o          (phy_lane_en_o),
     .phy_lane_ready_i       (phy_lane_ready_i),
     .phy_eidle_req_o        (phy_eidle_req_o),
@@ -423,10 +425,6 @@ module pyl_link
     .lctrl_idle_i           (lc_idle),
     .axis_tvalid_i          (s_axis_tvalid_i),
     .rx_activity_i          (|phy_rx_valid_i),
-    .apb_psel_i             (psel_i),
-    .unit_busy_i            (unit_busy),
-    .unit_wake_i            (unit_wake),
-    .unit_en_o              (unit_en),
     .status_o               (status),
     .retrain_o              (events.retrain),
     .peer_reset_o           (events.peer_reset),
@@ -467,8 +465,10 @@ module pyl_link
   assign events.rx_init    = dec_flit_valid & dec_flit_good & (dec_flit.hdr.ftype == FLIT_INIT);
 
   // ===========================================================================
-  // Wake sources, one cycle ahead of the work they bring
+  // Clock enables, wake sources one cycle ahead of the work they bring
   // ===========================================================================
+  assign unit_en = unit_busy | unit_wake;
+
   assign unit_wake[UNIT_PACK]  = s_axis_tvalid_i;
   assign unit_wake[UNIT_RETRY] = pk_flit_valid | ctrl_req | init_req | lc_ack_valid | lc_nak_valid
                                | lc_credit_valid | replay_timeout | restart | retrain_replay;

@@ -37,6 +37,8 @@ module pyl_pwr_mgr
     input  width_e tx_width_i,
     input  width_e rx_width_i,
     input  logic   lane_tx_idle_i,
+    input  logic   enc_en_i,
+    input  logic   lane_tx_valid_i,
 
     // PHY control
     output lane_mask_t phy_lane_en_o,
@@ -67,12 +69,6 @@ module pyl_pwr_mgr
     input logic lctrl_idle_i,
     input logic axis_tvalid_i,
     input logic rx_activity_i,
-    input logic apb_psel_i,
-
-    // Clock enables
-    input  unit_vec_t unit_busy_i,
-    input  unit_vec_t unit_wake_i,
-    output unit_vec_t unit_en_o,
 
     // Status and events
     output status_t status_o,
@@ -140,6 +136,9 @@ module pyl_pwr_mgr
   width_e                   neg_width_prev_q;
   logic        [ AGE_W-1:0] age_q             [2];
   logic        [ AGE_W-1:0] age_d             [2];
+  logic        [       1:0] hold_recent_q;
+  logic                     tx_hold_q;
+  status_t                  status_q;
 
   // Event pulses
   logic                     restart_q;
@@ -199,9 +198,10 @@ module pyl_pwr_mgr
   assign rx_retrain = pmsg_rx_valid_i && pmsg_rx_i == PMSG_RETRAIN;
 
   // Nothing started, nothing between the retry controller and the lanes
-  assign tx_quiet = lane_tx_idle_i && !unit_en_o[UNIT_ENC] && !unit_wake_i[UNIT_LTX];
+  assign tx_quiet = lane_tx_idle_i && !enc_en_i && !lane_tx_valid_i;
 
-  assign wake_event = axis_tvalid_i || rx_activity_i || apb_psel_i;
+  // Other APB accesses clock the register unit only
+  assign wake_event = axis_tvalid_i || rx_activity_i || cfg_i.wake;
 
   assign msg_done = pmsg_sent_i && owner_q != SRC_NONE;
   assign credit_done = pmsg_sent_i && owner_q == SRC_CREDIT;
@@ -210,11 +210,11 @@ module pyl_pwr_mgr
   assign width_busy = neg_busy || tx_width_i != neg_tx_width;
   assign start_allow = state_q == LINK_UP && !entry_q && !own_retrain_q && !peer_retrain_q;
 
-  // Standby conditions of the idle count
+  // Standby conditions of the idle count, a wake event restarts it
   assign idle_cond = state_q == LINK_UP && cfg_i.standby_en && packer_empty_i && !axis_tvalid_i
                   && replay_empty_i && rxbuf_empty_i && unpacker_empty_i && lctrl_idle_i
                   && !rx_activity_i && !width_busy && owner_q == SRC_NONE && !credit_pending_q
-                  && !own_retrain_q && !peer_retrain_q && !init_req_q;
+                  && !own_retrain_q && !peer_retrain_q && !init_req_q && !cfg_i.wake;
 
   // ===========================================================================
   // Link timers
@@ -383,7 +383,7 @@ module pyl_pwr_mgr
 
       LINK_UP: begin
         if (entry_q) begin
-          if (!idle_cond || apb_psel_i) begin
+          if (!idle_cond) begin
             entry_d = 1'b0;
           end else if (tx_quiet) begin
             entry_d     = 1'b0;
@@ -574,6 +574,7 @@ module pyl_pwr_mgr
       width_change_q   <= 1'b0;
       age_q[0]         <= {1'b1, {TIMER_W{1'b0}}};
       age_q[1]         <= {1'b1, {TIMER_W{1'b0}}};
+      hold_recent_q    <= '0;
     end else begin
       lane_en_q        <= lane_en_d;
       tx_width_prev_q  <= tx_width_i;
@@ -581,6 +582,46 @@ module pyl_pwr_mgr
       width_change_q   <= link_up && tx_width_i != tx_width_prev_q;
       age_q[0]         <= age_d[0];
       age_q[1]         <= age_d[1];
+      hold_recent_q[0] <= age_d[0] <= hold_limit;
+      hold_recent_q[1] <= age_d[1] <= hold_limit;
+    end
+  end
+
+  // ===========================================================================
+  // Transmit hold and status
+  // ===========================================================================
+  // The hold takes the acknowledge one cycle late, which only delays the first flit after a
+  // wake. STATUS is a snapshot one cycle old.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_hold_q <= 1'b1;
+      status_q <= '{
+          link_state: LINK_QUIET,
+          tx_width: WIDTH_X2,
+          rx_width: WIDTH_X2,
+          lane_en: width_lanes(WIDTH_X2),
+          lane_ready: '0,
+          eidle_req: 1'b1,
+          eidle_ack: 1'b0,
+          width_busy: 1'b0,
+          replay_empty: 1'b1,
+          rxbuf_empty: 1'b1
+      };
+    end else begin
+      tx_hold_q <= entry_d || (state_d == LINK_RETRAIN && phase_d != PH_MSG) || eidle_req_d
+                || phy_eidle_ack_i;
+      status_q <= '{
+          link_state: state_q,
+          tx_width: tx_width_i,
+          rx_width: rx_width_i,
+          lane_en: lane_en_q,
+          lane_ready: phy_lane_ready_i,
+          eidle_req: eidle_req_q,
+          eidle_ack: phy_eidle_ack_i,
+          width_busy: width_busy,
+          replay_empty: replay_empty_i,
+          rxbuf_empty: rxbuf_empty_i
+      };
     end
   end
 
@@ -604,29 +645,14 @@ module pyl_pwr_mgr
   assign restart_o = restart_q;
   assign retrain_replay_o = retrain_replay_q;
   assign tx_width_o = neg_tx_width;
-  assign tx_hold_o        = entry_q || (state_q == LINK_RETRAIN && phase_q != PH_MSG)
-                         || eidle_req_q || phy_eidle_ack_i;
+  assign tx_hold_o = tx_hold_q;
 
   assign phy_lane_en_o = lane_en_q;
   assign phy_eidle_req_o = eidle_req_q;
 
-  assign hold_recent_o[0] = age_q[0] <= hold_limit;
-  assign hold_recent_o[1] = age_q[1] <= hold_limit;
+  assign hold_recent_o = hold_recent_q;
 
-  assign unit_en_o = unit_busy_i | unit_wake_i;
-
-  assign status_o = '{
-          link_state: state_q,
-          tx_width: tx_width_i,
-          rx_width: rx_width_i,
-          lane_en: lane_en_q,
-          lane_ready: phy_lane_ready_i,
-          eidle_req: eidle_req_q,
-          eidle_ack: phy_eidle_ack_i,
-          width_busy: width_busy,
-          replay_empty: replay_empty_i,
-          rxbuf_empty: rxbuf_empty_i
-      };
+  assign status_o = status_q;
 
   assign retrain_o = retrain_event_q;
   assign peer_reset_o = restart_q;
@@ -649,9 +675,14 @@ module pyl_pwr_mgr
   `PYL_ASSERT(a_link_up_pulse, link_up_event_q |-> link_up_o && $past(state_q) == LINK_INIT)
   `PYL_ASSERT(a_eidle_four_phase, $rose(eidle_req_q) |-> !phy_eidle_ack_i)
   `PYL_ASSERT(a_standby_held, state_q == LINK_STANDBY |-> tx_hold_o && eidle_req_q)
+  `PYL_ASSERT(a_quiet_in_eidle, phy_eidle_req_o || phy_eidle_ack_i |-> tx_hold_o && lane_tx_idle_i)
+  `PYL_ASSERT(a_wake_bit_taken,
+              state_q == LINK_STANDBY && cfg_i.wake |=> wake_q || state_q != LINK_STANDBY)
   `PYL_ASSERT(a_replay_after_eidle, retrain_replay_q |-> $past(state_q) == LINK_RETRAIN)
   `PYL_COVER(c_standby, state_q == LINK_STANDBY)
   `PYL_COVER(c_wake, state_q == LINK_WAKE)
+  `PYL_COVER(c_wake_bit, state_q == LINK_STANDBY && cfg_i.wake)
+  `PYL_COVER(c_width_write_parked, state_q == LINK_STANDBY && cfg_i.target_width_wr)
   `PYL_COVER(c_retrain_own, state_q == LINK_RETRAIN && phase_q == PH_MSG)
   `PYL_COVER(c_restart, restart_q)
   `PYL_COVER(c_credit_retrain, credit_expire && credit_count_q == 3'(CREDIT_REQS))

@@ -101,6 +101,7 @@ module pyl_pwr_mgr_width
   logic       rsp_lanes_ready;
   logic       ack_in_header;
   logic       timeout;
+  logic       start_change;
 
   // ===========================================================================
   // Message decode
@@ -123,6 +124,9 @@ module pyl_pwr_mgr_width
   assign drop_own = take_req && !repeat_req && narrower_req;
 
   assign complete = rx_ack && outstanding && rx_width == req_width_q && rx_tag == req_tag_q;
+
+  // A write of the width in force starts nothing, so it leaves the idle count running
+  assign start_change = start_q && target_width_i != tx_width_q;
 
   assign req_lanes_ready = (lane_ready_i & width_lanes(req_width_q)) == width_lanes(req_width_q);
   assign rsp_lanes_ready = (lane_ready_i & width_lanes(rsp_width_q)) == width_lanes(rsp_width_q);
@@ -297,7 +301,7 @@ module pyl_pwr_mgr_width
   assign ack_valid_o = rsp_state_q == RSP_SEND;
   assign ack_code_o  = pmsg_ack(rsp_width_q, rsp_tag_q);
   assign tx_width_o  = tx_width_q;
-  assign busy_o      = start_q || outstanding || rsp_state_q != RSP_IDLE;
+  assign busy_o      = outstanding || rsp_state_q != RSP_IDLE || start_change;
 
   always_comb begin
     lanes_o = '0;

@@ -331,8 +331,8 @@ module tb_top;
   longint unsigned stall_standby[2];
   logic            eidle_req_q[2];
 
-  assign unit_en[END_A] = u_a.u_pwr_mgr.unit_en_o;
-  assign unit_en[END_B] = u_b.u_pwr_mgr.unit_en_o;
+  assign unit_en[END_A] = u_a.unit_en;
+  assign unit_en[END_B] = u_b.unit_en;
 
   initial begin
     power_on      = 1'b0;

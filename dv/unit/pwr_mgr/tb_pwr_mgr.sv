@@ -78,10 +78,8 @@ module tb_pwr_mgr;
   logic                    lctrl_idle    [ENDS];
   logic                    axis_tvalid   [ENDS];
   logic                    rx_activity   [ENDS];
-  logic                    apb_psel      [ENDS];
-  unit_vec_t               unit_busy     [ENDS];
-  unit_vec_t               unit_wake     [ENDS];
-  unit_vec_t               unit_en       [ENDS];
+  logic                    enc_en        [ENDS];
+  logic                    lane_tx_valid [ENDS];
   status_t                 status        [ENDS];
   logic                    ev_retrain    [ENDS];
   logic                    ev_peer_reset [ENDS];
@@ -116,6 +114,8 @@ module tb_pwr_mgr;
         .tx_width_i            (tx_width_cur[e]),
         .rx_width_i            (rx_width_cur[e]),
         .lane_tx_idle_i        (lane_tx_idle[e]),
+        .enc_en_i              (enc_en[e]),
+        .lane_tx_valid_i       (lane_tx_valid[e]),
         .phy_lane_en_o         (lane_en[e]),
         .phy_lane_ready_i      (lane_ready[e]),
         .phy_eidle_req_o       (eidle_req[e]),
@@ -140,10 +140,6 @@ module tb_pwr_mgr;
         .lctrl_idle_i          (lctrl_idle[e]),
         .axis_tvalid_i         (axis_tvalid[e]),
         .rx_activity_i         (rx_activity[e]),
-        .apb_psel_i            (apb_psel[e]),
-        .unit_busy_i           (unit_busy[e]),
-        .unit_wake_i           (unit_wake[e]),
-        .unit_en_o             (unit_en[e]),
         .status_o              (status[e]),
         .retrain_o             (ev_retrain[e]),
         .peer_reset_o          (ev_peer_reset[e]),
@@ -435,39 +431,81 @@ module tb_pwr_mgr;
     rxbuf_empty[e]    <= rx_busy_wait[e] == 0;
     unpacker_empty[e] <= rx_busy_wait[e] == 0;
     lctrl_idle[e]     <= report_wait[e] == 0;
+    // Stray encoder cycles and beats that must hold off electrical idle
     if (random_units) begin
-      unit_busy[e] <= unit_vec_t'($urandom) & ~(unit_vec_t'(1) << UNIT_ENC);
-      unit_wake[e] <= unit_vec_t'($urandom) & ~(unit_vec_t'(1) << UNIT_LTX)
-                      & ~(unit_vec_t'(1) << UNIT_ENC);
+      enc_en[e]        <= $urandom_range(0, 7) == 0;
+      lane_tx_valid[e] <= $urandom_range(0, 15) == 0;
     end else begin
-      unit_busy[e] <= '0;
-      unit_wake[e] <= '0;
+      enc_en[e]        <= 1'b0;
+      lane_tx_valid[e] <= 1'b0;
     end
   endtask
 
   // ===========================================================================
   // Per-cycle checks on the outputs of the cycle that ends
   // ===========================================================================
+  // STATUS shows the previous cycle, so the checks that read it use that cycle's values
+  typedef struct {
+    logic       valid;
+    logic       link_up;
+    width_e     tx_width;
+    width_e     rx_width;
+    lane_mask_t lane_en;
+    lane_mask_t lane_ready;
+    logic       eidle_req;
+    logic       eidle_ack;
+    logic       replay_empty;
+    logic       rxbuf_empty;
+    logic       idle_inputs;
+    logic       enc_en;
+    logic       lane_tx_valid;
+  } past_t;
+
+  past_t past[ENDS];
+
+  task automatic record_past(int e);
+    past[e].valid = rst_n[e];
+    past[e].link_up = link_up[e];
+    past[e].tx_width = tx_width_cur[e];
+    past[e].rx_width = rx_width_cur[e];
+    past[e].lane_en = lane_en[e];
+    past[e].lane_ready = lane_ready[e];
+    past[e].eidle_req = eidle_req[e];
+    past[e].eidle_ack = eidle_ack[e];
+    past[e].replay_empty = replay_empty[e];
+    past[e].rxbuf_empty = rxbuf_empty[e];
+    past[e].enc_en = enc_en[e];
+    past[e].lane_tx_valid = lane_tx_valid[e];
+    past[e].idle_inputs = cfg[e].standby_en && packer_empty[e] && !axis_tvalid[e]
+        && replay_empty[e] && rxbuf_empty[e] && unpacker_empty[e] && lctrl_idle[e]
+        && !rx_activity[e] && !pmsg_valid[e] && !cfg[e].wake;
+  endtask
+
   task automatic check_end(int e);
     logic idle;
     if (!rst_n[e]) begin
       if (!eidle_req[e] || lane_en[e] != 8'h03) fail($sformatf("end %0d reset outputs", e));
       released_at[e] = cycle + 1;
       idle_since[e]  = cycle + 1;
+      record_past(e);
       return;
     end
-    if (unit_en[e] != (unit_busy[e] | unit_wake[e])) fail("unit_en_o differs from busy | wake");
     if ((eidle_req[e] || eidle_ack[e]) && !tx_hold[e])
       fail($sformatf("end %0d transmitter free in electrical idle", e));
     if (eidle_req[e] && tx_left[e] > 0)
       fail($sformatf("end %0d electrical idle with a flit on the lanes", e));
-    if (link_up[e] != (status[e].link_state inside {LINK_UP, LINK_RETRAIN, LINK_STANDBY,
-                                                   LINK_WAKE}))
+    if (past[e].valid && eidle_req[e] && !past[e].eidle_req
+        && (past[e].enc_en || past[e].lane_tx_valid))
+      fail($sformatf("end %0d electrical idle with the encoder or a beat still active", e));
+    if (past[e].valid && past[e].link_up != (status[e].link_state inside {LINK_UP, LINK_RETRAIN,
+                                                                         LINK_STANDBY, LINK_WAKE}))
       fail($sformatf("end %0d link_up_o and state disagree", e));
-    if (status[e].tx_width != tx_width_cur[e] || status[e].lane_en != lane_en[e]
-        || status[e].lane_ready != lane_ready[e] || status[e].eidle_req != eidle_req[e]
-        || status[e].eidle_ack != eidle_ack[e] || status[e].rx_width != rx_width_cur[e]
-        || status[e].replay_empty != replay_empty[e] || status[e].rxbuf_empty != rxbuf_empty[e])
+    if (past[e].valid && (status[e].tx_width != past[e].tx_width
+        || status[e].lane_en != past[e].lane_en || status[e].lane_ready != past[e].lane_ready
+        || status[e].eidle_req != past[e].eidle_req || status[e].eidle_ack != past[e].eidle_ack
+        || status[e].rx_width != past[e].rx_width
+        || status[e].replay_empty != past[e].replay_empty
+        || status[e].rxbuf_empty != past[e].rxbuf_empty))
       fail($sformatf("end %0d STATUS fields", e));
     if (lane_en[e][1:0] != 2'b11) fail($sformatf("end %0d lanes 0 and 1 off", e));
     if (link_up[e] == 1'b0 && cycle < released_at[e] + quiet_time[e])
@@ -483,22 +521,22 @@ module tb_pwr_mgr;
     if (ev_credit_req[e]) n_credit_req[e]++;
     if (retrain_replay[e]) n_retrain_rep[e]++;
 
-    // Standby conditions of the specification
-    idle = status[e].link_state == LINK_UP && cfg[e].standby_en && packer_empty[e]
-        && !axis_tvalid[e] && replay_empty[e] && rxbuf_empty[e] && unpacker_empty[e]
-        && lctrl_idle[e] && !rx_activity[e] && !status[e].width_busy && !pmsg_valid[e];
-    if (!idle && status[e].link_state != LINK_STANDBY) idle_since[e] = cycle + 1;
+    // Standby conditions of the specification, for the previous cycle
+    idle = past[e].valid && status[e].link_state == LINK_UP && past[e].idle_inputs
+        && !status[e].width_busy;
+    if (!idle && status[e].link_state != LINK_STANDBY) idle_since[e] = cycle;
     if (status[e].link_state == LINK_STANDBY && !in_standby[e]) begin
       in_standby[e]    = 1'b1;
-      standby_at[e]    = cycle;
-      standby_delay[e] = cycle - idle_since[e];
+      standby_at[e]    = cycle - 1;
+      standby_delay[e] = standby_at[e] - idle_since[e];
       if (standby_delay[e] < IDLE_COUNT || standby_delay[e] > IDLE_COUNT + 32)
         fail($sformatf("end %0d standby %0d cycles after the idle start", e, standby_delay[e]));
     end
     if (status[e].link_state == LINK_WAKE && in_standby[e]) begin
       in_standby[e] = 1'b0;
-      wake_at[e]    = cycle;
+      wake_at[e]    = cycle - 1;
     end
+    record_past(e);
   endtask
 
   always @(posedge clk) begin
@@ -543,6 +581,13 @@ module tb_pwr_mgr;
     cfg[e].target_width_wr <= 1'b1;
     tick();
     cfg[e].target_width_wr <= 1'b0;
+  endtask
+
+  task automatic pulse_wake(int e);
+    tick();
+    cfg[e].wake <= 1'b1;
+    tick();
+    cfg[e].wake <= 1'b0;
   endtask
 
   task automatic wait_width(width_e width, int unsigned limit, string what);
@@ -1052,23 +1097,18 @@ module tb_pwr_mgr;
     wait_cycles(3 * CHANNEL_DELAY);
     if (in_standby[1]) fail("end 1 did not wake on receive activity");
 
-    // Both park again, an APB access wakes end 1
+    // Both park again, the wake bit wakes end 1
     wait_cycles(IDLE_COUNT + 400);
     for (int e = 0; e < ENDS; e++)
       if (status[e].link_state != LINK_STANDBY) fail($sformatf("end %0d not parked again", e));
-    tick();
-    apb_psel[1] <= 1'b1;
-    tick();
-    apb_psel[1] <= 1'b0;
+    pulse_wake(1);
     wait_cycles(EIDLE_DELAY + wake_delay[1] + 10);
-    if (status[1].link_state != LINK_UP) fail("APB access did not wake end 1");
+    if (status[1].link_state != LINK_UP) fail("the wake bit did not wake end 1");
 
     // No standby with STANDBY_EN clear
     cfg[0].standby_en <= 1'b0;
     cfg[1].standby_en <= 1'b0;
-    apb_psel[0]       <= 1'b1;
-    tick();
-    apb_psel[0] <= 1'b0;
+    pulse_wake(0);
     wait_cycles(3 * IDLE_COUNT);
     traffic[0] <= 1'b1;
     wait_cycles(100);
@@ -1076,6 +1116,81 @@ module tb_pwr_mgr;
     wait_cycles(5 * IDLE_COUNT);
     for (int e = 0; e < ENDS; e++)
       if (status[e].link_state == LINK_STANDBY) fail("standby with STANDBY_EN clear");
+  endtask
+
+  // Waits until end 0 has counted half its idle count, and returns the cycle the count started
+  task automatic wait_half_idle(output int unsigned idle_start);
+    int unsigned start;
+    start = cycle;
+    while (in_standby[0] || cycle - idle_since[0] < IDLE_COUNT / 2) begin
+      tick();
+      if (cycle - start > 20 * IDLE_COUNT) fail("end 0 never idle");
+    end
+    idle_start = idle_since[0];
+  endtask
+
+  // Only the wake bit, a message or receive activity wakes an end or restarts its idle count
+  task automatic test_wake_bit();
+    int unsigned idle_start;
+    int unsigned wake_cycle;
+    int unsigned flits_before;
+    int unsigned start;
+    bring_up();
+    traffic[0] <= 1'b1;
+    traffic[1] <= 1'b1;
+    wait_cycles(200);
+    traffic[0] <= 1'b0;
+    traffic[1] <= 1'b0;
+
+    // A write of the width in force in mid-count leaves the count running
+    wait_half_idle(idle_start);
+    write_target(0, WIDTH_X8);
+    while (!in_standby[0]) begin
+      tick();
+      if (cycle > idle_start + 2 * IDLE_COUNT) fail("end 0 not parked");
+    end
+    if (idle_since[0] != idle_start) fail("the idle condition of end 0 broke during its count");
+    if (standby_at[0] > idle_start + IDLE_COUNT + 32)
+      fail($sformatf(
+           "a write of the width in force delayed standby by %0d cycles",
+           standby_at[0] - idle_start - IDLE_COUNT
+           ));
+
+    // A new width written in standby waits for a wake and does not cause one
+    wait_cycles(IDLE_COUNT + 100);
+    for (int e = 0; e < ENDS; e++)
+      if (status[e].link_state != LINK_STANDBY) fail($sformatf("end %0d not in standby", e));
+    flits_before = n_flits[0] + n_flits[1];
+    write_target(0, WIDTH_X4);
+    wait_cycles(5 * IDLE_COUNT);
+    if (status[0].link_state != LINK_STANDBY || !in_standby[0]) fail("a width write woke end 0");
+    if (n_flits[0] + n_flits[1] != flits_before) fail("flits sent after a width write in standby");
+    if (tx_width_set[0] != WIDTH_X8) fail("the width changed in standby");
+
+    // The wake bit wakes end 0, then the held width is negotiated
+    pulse_wake(0);
+    start = cycle;
+    while (status[0].link_state != LINK_UP) begin
+      tick();
+      if (cycle - start > EIDLE_DELAY + wake_delay[0] + 10) fail("the wake bit did not wake end 0");
+    end
+    wait_width(WIDTH_X4, 4 * WIDTH_TIMEOUT, "width held over standby");
+    wait_cycles(3);
+    if (n_width[0] != 2 || n_width[1] != 2)
+      fail($sformatf("width events %0d and %0d after the held write", n_width[0], n_width[1]));
+
+    // The wake bit in mid-count starts the count again and sends nothing
+    wait_half_idle(idle_start);
+    flits_before = n_flits[0] + n_flits[1];
+    pulse_wake(0);
+    wake_cycle = cycle;
+    while (!in_standby[0]) begin
+      tick();
+      if (cycle > wake_cycle + 2 * IDLE_COUNT) fail("end 0 not parked after the wake bit");
+    end
+    if (standby_at[0] + 1 < wake_cycle + IDLE_COUNT)
+      fail($sformatf("standby %0d cycles after the wake bit", standby_at[0] - wake_cycle));
+    if (n_flits[0] + n_flits[1] != flits_before) fail("the wake bit in mid-count sent a flit");
   endtask
 
   // A message in each cycle around the idle expiry is sent, never parked
@@ -1251,7 +1366,8 @@ module tb_pwr_mgr;
       credit_update[e]      = 1'b0;
       retrain_req[e]        = 1'b0;
       axis_tvalid[e]        = 1'b0;
-      apb_psel[e]           = 1'b0;
+      enc_en[e]             = 1'b0;
+      lane_tx_valid[e]      = 1'b0;
       rx_hdr[e]             = '0;
       sent_hdr[e]           = '0;
       pmsg_rx[e]            = '0;
@@ -1301,6 +1417,7 @@ module tb_pwr_mgr;
       "pwr_retrain":                          test_retrain();
       "pwr_standby":                          test_standby();
       "pwr_standby_race":                     test_standby_race();
+      "pwr_wake_bit":                         test_wake_bit();
       "pwr_timers":                           test_timers();
       default:                                fail("unknown test");
     endcase
