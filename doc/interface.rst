@@ -815,8 +815,12 @@ The registers are listed below. Reset values are hexadecimal.
      - [2:0] LINK_STATE (section 8.1), [5:4] TX_WIDTH (the transmit width in
        force), [7:6] RX_WIDTH (the width of the last flit received),
        [15:8] LANE_EN, [23:16] LANE_READY, [24] EIDLE_REQ, [25] EIDLE_ACK,
-       [26] WIDTH_BUSY (a negotiation in progress, or a negotiated width not
-       yet in force), [27] REPLAY_EMPTY, [28] RXBUF_EMPTY. Widths are coded as
+       [26] WIDTH_BUSY (set in the cycle after any write of a
+       ``CTRL.TARGET_WIDTH`` that differs from the width in force, and held
+       while that write waits, including in standby, while its negotiation is
+       in progress and until the negotiated width is in force; clear again
+       when a narrower request from the peer discards the write),
+       [27] REPLAY_EMPTY, [28] RXBUF_EMPTY. Widths are coded as
        in CTRL.
    * - 0x00C
      - IRQ_STATUS
