@@ -330,6 +330,9 @@ module tb_top;
   longint unsigned parked_breaks[2];
   longint unsigned stall_standby[2];
   logic            eidle_req_q[2];
+  longint unsigned init_at_up[2];
+  bit              init_up_seen[2];
+  logic            irq_q[2];
 
   assign unit_en[END_A] = u_a.u_pwr_mgr.unit_en_o;
   assign unit_en[END_B] = u_b.u_pwr_mgr.unit_en_o;
@@ -348,6 +351,9 @@ module tb_top;
       parked_breaks[e]     = 0;
       stall_standby[e]     = 0;
       eidle_req_q[e]       = 1'b1;
+      init_at_up[e]        = 0;
+      init_up_seen[e]      = 1'b0;
+      irq_q[e]             = 1'b0;
     end
   end
 
@@ -389,6 +395,13 @@ module tb_top;
       if (tx_valid[e] != '0 || rx_valid[e] != '0 || s_tvalid[e] || m_tvalid[e] || !rst_n[e]) begin
         last_activity[e] = cycle;
       end
+
+      // Init flits already sent when the end went up
+      if (irq[e] && !irq_q[e] && !init_up_seen[e]) begin
+        init_up_seen[e] = 1'b1;
+        init_at_up[e]   = u_chan.flits_of_type[e][FLIT_INIT];
+      end
+      irq_q[e] = irq[e];
 
       // Standby entry time
       if (standby_on && eidle_req[e] && !eidle_req_q[e] && rst_n[e]) begin

@@ -319,15 +319,17 @@ endtask
 // No init flit once both ends are up
 // =============================================================================
 task automatic test_no_init();
-  longint unsigned at_up[2];
   longint unsigned settled[2];
-  longint unsigned strict;
+  longint unsigned answers;
   longint unsigned late;
   u_watchdog.set_limit(60000);
   wait_cycles(20);
   release_reset(1'b1, 1'b1);
+
+  // The LINK_UP interrupt marks the link-up of each end
+  apb_write(END_A, REG_IRQ_ENABLE, 32'h1 << IRQ_LINK_UP);
+  apb_write(END_B, REG_IRQ_ENABLE, 32'h1 << IRQ_LINK_UP);
   wait_up(20000);
-  for (int d = 0; d < 2; d++) at_up[d] = u_chan.flits_of_type[d][FLIT_INIT];
 
   // One round trip for init flits already under way
   wait_cycles(300);
@@ -336,13 +338,20 @@ task automatic test_no_init();
   start_traffic(500, 500);
   wait_drained(30000);
   wait_cycles(3000);
-  strict = 0;
-  late   = 0;
-  for (int d = 0; d < 2; d++) begin
-    strict += u_chan.flits_of_type[d][FLIT_INIT] - at_up[d];
-    late   += u_chan.flits_of_type[d][FLIT_INIT] - settled[d];
+
+  // At most one answer per end after its own link-up, none after a round trip
+  late = 0;
+  for (int e = 0; e < 2; e++) begin
+    if (!init_up_seen[e]) begin
+      fail($sformatf("end %0d: no LINK_UP interrupt at link-up", e));
+      continue;
+    end
+    answers = u_chan.flits_of_type[e][FLIT_INIT] - init_at_up[e];
+    late += u_chan.flits_of_type[e][FLIT_INIT] - settled[e];
+    measure($sformatf("init_flits_after_up_end_%s", e == END_A ? "a" : "b"), real'(answers),
+            "target <=1");
+    if (answers > 1) fail($sformatf("end %0d: %0d init flits after its own link-up", e, answers));
   end
-  measure("init_flits_after_up", real'(strict), "target 0");
   measure("init_flits_after_up_plus_300", real'(late), "target 0");
   if (late != 0) fail($sformatf("%0d init flits sent after both ends were up", late));
 endtask
