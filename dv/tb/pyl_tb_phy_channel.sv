@@ -55,6 +55,13 @@ module pyl_tb_phy_channel
     logic [7:0]  value;
   } inject_t;
 
+  // One symbol error in codeword 1, or one value at two bytes of codeword 1,
+  // which leaves S0 at zero and so is uncorrectable whatever the flit holds
+  localparam int unsigned SYMBOL_BYTE  = 100;
+  localparam int unsigned UNCORR_FIRST = 10;
+  localparam int unsigned UNCORR_NEXT  = 13;
+  localparam int unsigned TRACE_PLAN   = 3;
+
   // ===========================================================================
   // Configuration, per end and per direction (direction d leaves end d)
   // ===========================================================================
@@ -73,6 +80,7 @@ module pyl_tb_phy_channel
   int unsigned     corrupt_payload[ENDS];
   inject_t         inject_q0[$];
   inject_t         inject_q1[$];
+  seq_fault_e      trace_plan[ENDS][TRACE_PLAN];
   logic [63:0]     rng[ENDS];
 
   // ===========================================================================
@@ -89,6 +97,15 @@ module pyl_tb_phy_channel
   longint unsigned last_payload_start[ENDS];
   longint unsigned payload_gap_max[ENDS];
   bit              payload_gap_armed[ENDS];
+
+  // Every transmission of one traced payload flit per direction
+  bit              trace_armed[ENDS];
+  bit              trace_active[ENDS];
+  logic [9:0]      trace_seq[ENDS];
+  longint unsigned trace_start0[$];
+  longint unsigned trace_start1[$];
+  int unsigned     trace_lanes0[$];
+  int unsigned     trace_lanes1[$];
 
   // ===========================================================================
   // Model state
@@ -171,6 +188,10 @@ module pyl_tb_phy_channel
       flit_codewords[e]     = '0;
       error_countdown[e]    = 64'hffff_ffff_ffff_ffff;
       payload_gap_armed[e]  = 1'b0;
+      trace_armed[e]        = 1'b0;
+      trace_active[e]       = 1'b0;
+      trace_seq[e]          = '0;
+      for (int k = 0; k < TRACE_PLAN; k++) trace_plan[e][k] = SEQ_CLEAN;
       for (int l = 0; l < LANES; l++) ready_count[e][l] = 0;
       for (int i = 0; i < MAX_DELAY; i++) begin
         line_data[e][i]  = '0;
@@ -267,6 +288,37 @@ module pyl_tb_phy_channel
   task automatic corrupt_next_payload(input int unsigned d, input int unsigned count);
     corrupt_payload[d] += count;
   endtask
+
+  // The next payload flit is traced by its sequence number. Its first three
+  // transmissions get the faults given, later ones go clean.
+  task automatic trace_next_payload(input int unsigned d, input seq_fault_e first,
+                                    input seq_fault_e second = SEQ_CLEAN,
+                                    input seq_fault_e third = SEQ_CLEAN);
+    trace_armed[d]     = 1'b1;
+    trace_active[d]    = 1'b0;
+    trace_plan[d][0]   = first;
+    trace_plan[d][1]   = second;
+    trace_plan[d][2]   = third;
+    if (d == 0) begin
+      trace_start0.delete();
+      trace_lanes0.delete();
+    end else begin
+      trace_start1.delete();
+      trace_lanes1.delete();
+    end
+  endtask
+
+  function automatic int unsigned trace_count(input int unsigned d);
+    return (d == 0) ? trace_start0.size() : trace_start1.size();
+  endfunction
+
+  function automatic longint unsigned trace_start(input int unsigned d, input int unsigned k);
+    return (d == 0) ? trace_start0[k] : trace_start1[k];
+  endfunction
+
+  function automatic int unsigned trace_lanes(input int unsigned d, input int unsigned k);
+    return (d == 0) ? trace_lanes0[k] : trace_lanes1[k];
+  endfunction
 
   task automatic arm_payload_gap(input int unsigned d);
     payload_gap_max[d]    = 0;
@@ -380,6 +432,50 @@ module pyl_tb_phy_channel
     end
   endfunction
 
+  // Fault of a traced flit, chosen when the flit starts
+  function automatic void trace_flit(int unsigned d, logic [9:0] seq, int unsigned lanes);
+    seq_fault_e fault;
+    inject_t    entry;
+    int unsigned k;
+    if (trace_armed[d]) begin
+      trace_armed[d]  = 1'b0;
+      trace_active[d] = 1'b1;
+      trace_seq[d]    = seq;
+    end
+    if (!trace_active[d] || seq != trace_seq[d]) return;
+    k     = trace_count(d);
+    fault = (k < TRACE_PLAN) ? trace_plan[d][k] : SEQ_CLEAN;
+    if (d == 0) begin
+      trace_start0.push_back(cycle_i);
+      trace_lanes0.push_back(lanes);
+    end else begin
+      trace_start1.push_back(cycle_i);
+      trace_lanes1.push_back(lanes);
+    end
+    entry.flit = 32'(flits[d] - 1);
+    case (fault)
+      SEQ_CORRUPT: flit_corrupt[d] = 1'b1;
+      SEQ_SYMBOL: begin
+        entry.index = 8'(SYMBOL_BYTE);
+        entry.value = rand_nonzero_byte(d);
+        push_injection(d, entry);
+      end
+      SEQ_UNCORR: begin
+        entry.value = rand_nonzero_byte(d);
+        entry.index = 8'(UNCORR_FIRST);
+        push_injection(d, entry);
+        entry.index = 8'(UNCORR_NEXT);
+        push_injection(d, entry);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void push_injection(int unsigned d, inject_t entry);
+    if (d == 0) inject_q0.push_back(entry);
+    else inject_q1.push_back(entry);
+  endfunction
+
   function automatic void transmit(int unsigned d, output lanes_t data, output lane_mask_t valid);
     lane_mask_t  pattern;
     lane_mask_t  usable;
@@ -433,6 +529,7 @@ module pyl_tb_phy_channel
           corrupt_payload[d]--;
           flit_corrupt[d] = 1'b1;
         end
+        if (ftype == FLIT_PAYLOAD) trace_flit(d, data[0][11:2], pattern_lanes(pattern));
         if (flit_corrupt[d]) corrupted_flits[d]++;
         if (ftype == FLIT_PAYLOAD && payload_gap_armed[d]) begin
           if (cycle_i - last_payload_start[d] > payload_gap_max[d]) begin

@@ -17,6 +17,14 @@ package pyl_tb_scoreboard_pkg;
 
   typedef logic [MSG_W-1:0] msg_data_t;
 
+  // Channel fault of one transmission of a traced flit
+  typedef enum int unsigned {
+    SEQ_CLEAN,
+    SEQ_CORRUPT,
+    SEQ_SYMBOL,
+    SEQ_UNCORR
+  } seq_fault_e;
+
   typedef struct packed {
     logic        drop;
     logic [4:0]  len;
