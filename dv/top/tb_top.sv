@@ -34,6 +34,12 @@ module tb_top;
   localparam logic [31:0] ID_VALUE           = 32'h504C4C01;
   localparam logic [31:0] CTRL_RESET         = 32'h00000102;
   localparam int unsigned CTRL_STANDBY_BIT   = 8;
+  localparam int unsigned CTRL_WAKE_BIT      = 9;
+  localparam int unsigned COUNTERS           = 24;
+
+  // STATUS fields
+  localparam logic [2:0]  STATE_STANDBY      = 3'd4;
+  localparam int unsigned STATUS_EIDLE_REQ   = 24;
 
   // Counters
   localparam int unsigned CNT_FEC_CORR0    = 0;
@@ -45,6 +51,7 @@ module tb_top;
   localparam int unsigned CNT_MALFORMED    = 9;
   localparam int unsigned CNT_TX_INIT      = 13;
   localparam int unsigned CNT_TX_REPLAY    = 14;
+  localparam int unsigned CNT_REPLAY_TIMEOUT = 18;
   localparam int unsigned CNT_RETRAIN      = 19;
   localparam int unsigned CNT_PEER_RESET   = 20;
   localparam int unsigned CNT_WIDTH_CHANGE = 21;
@@ -55,11 +62,12 @@ module tb_top;
   localparam int unsigned IRQ_MALFORMED = 3;
 
   // Each test line names a kind by its prefix
-  localparam int unsigned KIND_COUNT = 18;
+  localparam int unsigned KIND_COUNT = 21;
   localparam string KINDS[KIND_COUNT] = '{
     "traffic", "fec_correct", "backpressure", "malformed", "latency", "latency_load", "reset",
     "apb_regs", "no_init", "noisy", "idle_power", "width_change", "width_cross", "retrain",
-    "standby_stall", "idle_parked", "wake", "fec_exact"
+    "standby_stall", "idle_parked", "wake", "fec_exact", "standby_poll", "standby_replay",
+    "replay_error"
   };
 
   // ===========================================================================
@@ -326,6 +334,7 @@ module tb_top;
   bit              standby_on;
   longint unsigned standby_entries[2];
   longint unsigned standby_delay_max[2];
+  longint unsigned standby_delay_last[2];
   bit              parked_watch;
   longint unsigned parked_breaks[2];
   longint unsigned stall_standby[2];
@@ -333,6 +342,15 @@ module tb_top;
   longint unsigned init_at_up[2];
   bit              init_up_seen[2];
   logic            irq_q[2];
+  bit              quiet_watch;
+  longint unsigned quiet_start[2];
+  longint unsigned quiet_max[2];
+  bit              release_watch;
+  longint unsigned releases[2];
+  longint unsigned apb_last[2];
+  logic [11:0]     apb_last_addr[2];
+  bit              apb_last_write[2];
+  longint unsigned port_last[2];
 
   assign unit_en[END_A] = u_a.u_pwr_mgr.unit_en_o;
   assign unit_en[END_B] = u_b.u_pwr_mgr.unit_en_o;
@@ -348,13 +366,23 @@ module tb_top;
       last_activity[e]     = 0;
       standby_entries[e]   = 0;
       standby_delay_max[e] = 0;
+      standby_delay_last[e] = 0;
       parked_breaks[e]     = 0;
       stall_standby[e]     = 0;
       eidle_req_q[e]       = 1'b1;
       init_at_up[e]        = 0;
       init_up_seen[e]      = 1'b0;
       irq_q[e]             = 1'b0;
+      quiet_start[e]       = 0;
+      quiet_max[e]         = 0;
+      releases[e]          = 0;
+      apb_last[e]          = 0;
+      apb_last_addr[e]     = '0;
+      apb_last_write[e]    = 1'b0;
+      port_last[e]         = 0;
     end
+    quiet_watch   = 1'b0;
+    release_watch = 1'b0;
   end
 
   // Pin trace for debugging, printed on every change
@@ -391,9 +419,40 @@ module tb_top;
     end
 
     for (int e = 0; e < 2; e++) begin
-      // Idle condition seen from the ports
-      if (tx_valid[e] != '0 || rx_valid[e] != '0 || s_tvalid[e] || m_tvalid[e] || !rst_n[e]) begin
+      bit apb_access;
+      bit wake_write;
+      bit port_busy;
+
+      // Register accesses, and writes of 1 to CTRL.WAKE
+      apb_access = psel[e] && penable[e] && pready[e];
+      wake_write = apb_access && pwrite[e] && paddr[e] == REG_CTRL && pstrb[e][1] &&
+                   pwdata[e][CTRL_WAKE_BIT];
+      if (apb_access) begin
+        apb_last[e]       = cycle;
+        apb_last_addr[e]  = paddr[e];
+        apb_last_write[e] = pwrite[e];
+      end
+
+      // Idle condition seen from the ports. The idle count restarts on a wake
+      // write and runs only once the PHY has finished waking the end.
+      port_busy = tx_valid[e] != '0 || rx_valid[e] != '0 || s_tvalid[e] || m_tvalid[e];
+      if (port_busy) port_last[e] = cycle;
+      if (port_busy || wake_write || eidle_ack[e] || !rst_n[e]) begin
         last_activity[e] = cycle;
+      end
+
+      // Longest stretch without port activity
+      if (!quiet_watch || port_busy) quiet_start[e] = cycle;
+      else if (cycle - quiet_start[e] > quiet_max[e]) quiet_max[e] = cycle - quiet_start[e];
+
+      // Electrical idle released, with the last register access before it
+      if (release_watch && rst_n[e] && !eidle_req[e] && eidle_req_q[e]) begin
+        releases[e]++;
+        if (releases[e] <= 5) begin
+          $display("INFO cycle %0d: end %s released electrical idle; last APB access (write %0b) to 0x%03h at cycle %0d, last port activity at cycle %0d",
+                   cycle, e == END_A ? "A" : "B", apb_last_write[e], apb_last_addr[e],
+                   apb_last[e], port_last[e]);
+        end
       end
 
       // Init flits already sent when the end went up
@@ -406,6 +465,7 @@ module tb_top;
       // Standby entry time
       if (standby_on && eidle_req[e] && !eidle_req_q[e] && rst_n[e]) begin
         standby_entries[e]++;
+        standby_delay_last[e] = cycle - last_activity[e];
         if (cycle - last_activity[e] > standby_delay_max[e]) begin
           standby_delay_max[e] = cycle - last_activity[e];
         end
@@ -646,8 +706,13 @@ module tb_top;
   // ===========================================================================
   // Sequencer
   // ===========================================================================
+  bit setup_done;
+  bit test_done;
+
   initial begin
-    failure = "";
+    failure    = "";
+    setup_done = 1'b0;
+    test_done  = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("msgs=%d", param_msgs)) param_msgs = 2000;
@@ -682,6 +747,24 @@ module tb_top;
       end
     end
 
+    if (kind == "") fail($sformatf("unknown test %s", test_name));
+    else begin
+      setup_done = 1'b1;
+      wait (test_done);
+    end
+
+    if (failure == "" && errors != 0) failure = first_error;
+    if (failure == "") $display("PASS %s", test_name);
+    else $display("FAIL %s: %s", test_name, failure);
+    $finish;
+  end
+
+  // Tests are split over several processes, because each process becomes one
+  // C++ function whose compile time grows steeply with its size
+  initial begin
+    bit mine;
+    wait (setup_done);
+    mine = 1'b1;
     case (kind)
       "traffic":       test_traffic();
       "fec_correct":   test_fec_correct();
@@ -692,6 +775,16 @@ module tb_top;
       "reset":         test_reset();
       "apb_regs":      test_apb_regs();
       "no_init":       test_no_init();
+      default:         mine = 1'b0;
+    endcase
+    if (mine) test_done = 1'b1;
+  end
+
+  initial begin
+    bit mine;
+    wait (setup_done);
+    mine = 1'b1;
+    case (kind)
       "noisy":         test_noisy();
       "idle_power":    test_idle_power();
       "width_change":  test_width_change();
@@ -701,13 +794,22 @@ module tb_top;
       "idle_parked":   test_idle_parked();
       "wake":          test_wake();
       "fec_exact":     test_fec_exact();
-      default:         fail($sformatf("unknown test %s", test_name));
+      default:         mine = 1'b0;
     endcase
+    if (mine) test_done = 1'b1;
+  end
 
-    if (failure == "" && errors != 0) failure = first_error;
-    if (failure == "") $display("PASS %s", test_name);
-    else $display("FAIL %s: %s", test_name, failure);
-    $finish;
+  initial begin
+    bit mine;
+    wait (setup_done);
+    mine = 1'b1;
+    case (kind)
+      "standby_poll":   test_standby_poll();
+      "standby_replay": test_standby_replay();
+      "replay_error":   test_replay_error();
+      default:          mine = 1'b0;
+    endcase
+    if (mine) test_done = 1'b1;
   end
 
 endmodule

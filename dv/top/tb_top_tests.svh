@@ -479,6 +479,7 @@ task automatic test_width_change();
   int unsigned     from;
   longint unsigned start;
   longint unsigned gap;
+  longint unsigned width_cycles;
   u_watchdog.set_limit(150000);
   bring_up(8, 1'b0);
   start_traffic(32'hffff_ffff, 32'hffff_ffff);
@@ -487,15 +488,35 @@ task automatic test_width_change();
   foreach (steps[i]) begin
     for (int d = 0; d < 2; d++) u_chan.arm_payload_gap(d);
     if (param_replay != 0) begin
-      for (int d = 0; d < 2; d++) u_chan.corrupt_next_payload(d, 1);
+      for (int d = 0; d < 2; d++) u_chan.trace_next_payload(d, SEQ_CORRUPT);
+      for (int d = 0; d < 2; d++) wait_trace(d, 1, 200);
       wait_cycles(8);
     end
     start = cycle;
     set_ctrl(END_A, steps[i], 1'b0);
     wait_width(steps[i], 20000);
-    measure($sformatf("width_change_x%0d_to_x%0d_cycles", from, steps[i]), real'(cycle - start),
+    width_cycles = cycle - start;
+    measure($sformatf("width_change_x%0d_to_x%0d_cycles", from, steps[i]), real'(width_cycles),
             "target report");
     wait_cycles(600);
+
+    // The discarded flit of each direction is still waiting for its
+    // retransmission when the width write arrives
+    if (param_replay != 0) begin
+      for (int d = 0; d < 2; d++) begin
+        if (u_chan.trace_count(d) < 2) begin
+          fail($sformatf("x%0d to x%0d: direction %0d flit corrupted but not retransmitted", from,
+                         steps[i], d));
+        end else begin
+          $display("INFO x%0d to x%0d direction %0d: flit corrupted at x%0d cycle %0d, width write at cycle %0d, retransmitted at x%0d cycle %0d, change done by cycle %0d",
+                   from, steps[i], d, u_chan.trace_lanes(d, 0), u_chan.trace_start(d, 0), start,
+                   u_chan.trace_lanes(d, 1), u_chan.trace_start(d, 1), start + width_cycles);
+          if (u_chan.trace_start(d, 0) >= start || u_chan.trace_start(d, 1) <= start)
+            fail($sformatf("x%0d to x%0d: direction %0d replay not pending at the width write",
+                           from, steps[i], d));
+        end
+      end
+    end
     gap = (u_chan.payload_gap_max[AB] > u_chan.payload_gap_max[BA]) ?
           u_chan.payload_gap_max[AB] : u_chan.payload_gap_max[BA];
     for (int d = 0; d < 2; d++) u_chan.disarm_payload_gap(d);
@@ -678,4 +699,410 @@ task automatic test_fec_exact();
                    uncorrectable, crc_fail));
   end
   if (replays < 8) fail($sformatf("end A: %0d retransmissions for 8 discarded flits", replays));
+endtask
+
+// =============================================================================
+// Standby under register polling
+// =============================================================================
+longint unsigned poll_reads[2];
+longint unsigned poll_state_reads[2][8];
+longint unsigned poll_bad_state[2];
+longint unsigned poll_counter_moves[2];
+bit              poll_parked;
+logic [31:0]     poll_counter[2][COUNTERS];
+bit              poll_counter_seen[2][COUNTERS];
+
+function automatic void poll_clear();
+  for (int e = 0; e < 2; e++) begin
+    poll_reads[e]         = 0;
+    poll_bad_state[e]     = 0;
+    poll_counter_moves[e] = 0;
+    for (int v = 0; v < 8; v++) poll_state_reads[e][v] = 0;
+    for (int k = 0; k < COUNTERS; k++) poll_counter_seen[e][k] = 1'b0;
+  end
+endfunction
+
+function automatic string end_name(int unsigned e);
+  return (e == END_A) ? "A" : "B";
+endfunction
+
+// STATUS, then every counter in turn, with a gap between accesses
+task automatic poll_end(input int unsigned e, input int unsigned gap,
+                        input longint unsigned stop_at);
+  logic [31:0] value;
+  int unsigned k;
+  k = 0;
+  while (cycle < stop_at) begin
+    if (k == COUNTERS) begin
+      read_status(e, value);
+      poll_state_reads[e][value[2:0]]++;
+      if (poll_parked && (value[2:0] != STATE_STANDBY || !value[STATUS_EIDLE_REQ])) begin
+        poll_bad_state[e]++;
+        if (poll_bad_state[e] <= 3) begin
+          $display("INFO cycle %0d: end %s STATUS %08h (LINK_STATE %0d, EIDLE_REQ %0b) while parked",
+                   cycle, end_name(e), value, value[2:0], value[STATUS_EIDLE_REQ]);
+        end
+      end
+    end else begin
+      read_counter(e, k, value);
+      if (poll_parked && poll_counter_seen[e][k] && value != poll_counter[e][k]) begin
+        poll_counter_moves[e]++;
+        if (poll_counter_moves[e] <= 3) begin
+          $display("INFO cycle %0d: end %s counter %0d moved from %0d to %0d while parked", cycle,
+                   end_name(e), k, poll_counter[e][k], value);
+        end
+      end
+      poll_counter[e][k]      = value;
+      poll_counter_seen[e][k] = 1'b1;
+    end
+    poll_reads[e]++;
+    k = (k + 1) % (COUNTERS + 1);
+    wait_cycles(gap);
+  end
+endtask
+
+task automatic poll_both(input int unsigned gap, input longint unsigned cycles);
+  longint unsigned stop_at;
+  stop_at = cycle + cycles;
+  fork
+    poll_end(END_A, gap, stop_at);
+    poll_end(END_B, gap, stop_at);
+  join
+endtask
+
+function automatic bit parked(int unsigned e);
+  return eidle_req[e] && eidle_ack[e];
+endfunction
+
+task automatic test_standby_poll();
+  int unsigned     gaps[2];
+  longint unsigned entries_before[2];
+  longint unsigned breaks_before[2];
+  longint unsigned flits_before[2];
+  longint unsigned latency;
+  longint unsigned worst;
+  longint unsigned start;
+  logic [31:0]     value;
+  logic [31:0]     ctrl_x8;
+  u_watchdog.set_limit(300000);
+  bring_up(8, 1'b1);
+  if (param_idle != DEF_IDLE_COUNT) begin
+    apb_write(END_A, REG_IDLE_COUNT, param_idle);
+    apb_write(END_B, REG_IDLE_COUNT, param_idle);
+  end
+  gaps[0] = 16;
+  gaps[1] = param_idle + 64;
+  ctrl_x8 = 32'(WIDTH_X8) | (32'h1 << CTRL_STANDBY_BIT);
+  start_traffic(100, 100);
+  wait_drained(20000);
+  standby_on    = 1'b1;
+  release_watch = 1'b1;
+
+  // Standby entry while both ends are polled more often than the idle count
+  for (int e = 0; e < 2; e++) entries_before[e] = standby_entries[e];
+  poll_clear();
+  poll_both(gaps[0], 4 * (param_idle + 32));
+  for (int e = 0; e < 2; e++) begin
+    $display("INFO entry phase end %s: %0d reads every %0d cycles, STATUS read UP %0d times and STANDBY %0d times, %0d standby entries",
+             end_name(e), poll_reads[e], gaps[0], poll_state_reads[e][LINK_UP],
+             poll_state_reads[e][STATE_STANDBY], standby_entries[e] - entries_before[e]);
+    if (standby_entries[e] == entries_before[e]) begin
+      fail($sformatf("end %s: no electrical-idle request in %0d cycles of idle link polled every %0d cycles (last port activity at cycle %0d)",
+                     end_name(e), 4 * (param_idle + 32), gaps[0], port_last[e]));
+    end
+  end
+
+  // Without polling if the polling kept an end awake
+  if (!parked(END_A) || !parked(END_B)) begin
+    $display("INFO cycle %0d: polling stopped to let both ends park", cycle);
+    wait_parked(param_idle * 4 + 5000);
+  end
+
+  // Both ends stay parked through polling at both gaps
+  foreach (gaps[g]) begin
+    if (!parked(END_A) || !parked(END_B)) wait_parked(param_idle * 4 + 5000);
+    for (int e = 0; e < 2; e++) begin
+      breaks_before[e] = parked_breaks[e];
+      flits_before[e]  = u_chan.flits[e];
+    end
+    poll_clear();
+    poll_parked  = 1'b1;
+    parked_watch = 1'b1;
+    poll_both(gaps[g], (g == 0) ? 4 * param_idle : 6 * (gaps[g] + 3));
+    parked_watch = 1'b0;
+    poll_parked  = 1'b0;
+    for (int e = 0; e < 2; e++) begin
+      $display("INFO parked phase end %s: %0d reads every %0d cycles, STATUS read STANDBY %0d times, %0d cycles out of electrical idle, %0d flits sent",
+               end_name(e), poll_reads[e], gaps[g], poll_state_reads[e][STATE_STANDBY],
+               parked_breaks[e] - breaks_before[e], u_chan.flits[e] - flits_before[e]);
+      if (parked_breaks[e] != breaks_before[e]) begin
+        fail($sformatf("end %s: left standby while polled every %0d cycles", end_name(e), gaps[g]));
+      end
+      if (poll_bad_state[e] != 0) begin
+        fail($sformatf("end %s: STATUS did not read STANDBY with EIDLE_REQ in %0d of %0d reads",
+                       end_name(e), poll_bad_state[e],
+                       poll_bad_state[e] + poll_state_reads[e][STATE_STANDBY]));
+      end
+      if (poll_counter_moves[e] != 0) begin
+        fail($sformatf("end %s: %0d counter reads changed while parked", end_name(e),
+                       poll_counter_moves[e]));
+      end
+      if (u_chan.flits[e] != flits_before[e]) begin
+        fail($sformatf("end %s: %0d flits sent while polled in standby", end_name(e),
+                       u_chan.flits[e] - flits_before[e]));
+      end
+    end
+  end
+
+  // First message after the polling, each way
+  worst = 0;
+  for (int d = 0; d < 2; d++) begin
+    wait_parked(param_idle * 4 + 5000);
+    measure_wake(d, 4, latency);
+    if (latency > worst) worst = latency;
+    wait_drained(20000);
+  end
+  measure("wake_first_message_after_polling", real'(worst),
+          $sformatf("target <=%0d", 64 + param_wake));
+  if (worst > 64 + param_wake) fail($sformatf("first message after polling took %0d cycles", worst));
+
+  // A write of 1 to CTRL.WAKE wakes a parked end and nothing else
+  wait_parked(param_idle * 4 + 5000);
+  breaks_before[END_B] = parked_breaks[END_B];
+  flits_before[AB]     = u_chan.flits[AB];
+  entries_before[END_A] = standby_entries[END_A];
+  parked_watch = 1'b1;
+  start = cycle;
+  apb_write(END_A, REG_CTRL, ctrl_x8 | (32'h1 << CTRL_WAKE_BIT));
+  while (eidle_req[END_A] && cycle - start < 200) @(posedge clk);
+  if (eidle_req[END_A]) fail("end A: write of 1 to CTRL.WAKE did not release electrical idle");
+  else measure("wake_write_to_release", real'(cycle - start), "target report");
+  apb_read(END_A, REG_CTRL, value);
+  if (value != ctrl_x8) fail($sformatf("end A: CTRL reads %08h after the wake write, expected %08h", value, ctrl_x8));
+  start = cycle;
+  while (standby_entries[END_A] == entries_before[END_A] && cycle - start < param_idle * 4 + 5000) begin
+    @(posedge clk);
+  end
+  parked_watch = 1'b0;
+  if (standby_entries[END_A] == entries_before[END_A]) begin
+    fail("end A: no standby entry after the wake write");
+  end else begin
+    measure("standby_entry_after_wake_write", real'(standby_delay_last[END_A]),
+            $sformatf("target <=%0d", param_idle + 32));
+  end
+  if (parked_breaks[END_B] != breaks_before[END_B]) fail("end B: woke when end A was woken by CTRL.WAKE");
+  if (u_chan.flits[AB] != flits_before[AB]) begin
+    fail($sformatf("end A: %0d flits sent after a wake with nothing to send",
+                   u_chan.flits[AB] - flits_before[AB]));
+  end
+
+  // A width write in standby is held and does not wake
+  wait_parked(param_idle * 4 + 5000);
+  for (int e = 0; e < 2; e++) begin
+    breaks_before[e] = parked_breaks[e];
+    flits_before[e]  = u_chan.flits[e];
+  end
+  parked_watch = 1'b1;
+  set_ctrl(END_A, 4, 1'b1);
+  wait_cycles(2 * param_idle);
+  read_status(END_A, value);
+  parked_watch = 1'b0;
+  $display("INFO cycle %0d: end A STATUS %08h %0d cycles after a TARGET_WIDTH write in standby", cycle,
+           value, 2 * param_idle);
+  if (parked_breaks[END_A] != breaks_before[END_A]) fail("end A: TARGET_WIDTH write in standby woke the end");
+  if (value[2:0] != STATE_STANDBY) fail($sformatf("end A: LINK_STATE %0d after a TARGET_WIDTH write in standby", value[2:0]));
+  if (value[5:4] != WIDTH_X8) fail("end A: transmit width changed in standby");
+  if (u_chan.flits[AB] != flits_before[AB] || u_chan.flits[BA] != flits_before[BA]) begin
+    fail("flits exchanged after a TARGET_WIDTH write in standby");
+  end
+
+  // The held width takes effect after the next wake
+  wait_parked(param_idle * 4 + 5000);
+  measure_wake(AB, 4, latency);
+  if (latency > 64 + param_wake) fail($sformatf("first message after the width write took %0d cycles", latency));
+  wait_width(4, 20000);
+  wait_drained(20000);
+  wait_parked(param_idle * 4 + 5000);
+  standby_on    = 1'b0;
+  release_watch = 1'b0;
+
+  for (int e = 0; e < 2; e++) begin
+    measure($sformatf("standby_entry_polled_end_%s", e == END_A ? "a" : "b"),
+            real'(standby_delay_max[e]), $sformatf("target <=%0d", param_idle + 32));
+    if (standby_delay_max[e] > param_idle + 32) begin
+      fail($sformatf("end %s: standby requested %0d cycles after the idle condition", end_name(e),
+                     standby_delay_max[e]));
+    end
+  end
+endtask
+
+// =============================================================================
+// Standby while a NAKed flit waits for its retransmission
+// =============================================================================
+task automatic wait_trace(input int unsigned d, input int unsigned count,
+                          input int unsigned limit);
+  longint unsigned start;
+  start = cycle;
+  while (u_chan.trace_count(d) < count) begin
+    @(posedge clk);
+    if (cycle - start > limit) begin
+      fail($sformatf("direction %0d: traced flit sent %0d times in %0d cycles, waiting for %0d", d,
+                     u_chan.trace_count(d), limit, count));
+      return;
+    end
+  end
+endtask
+
+task automatic test_standby_replay();
+  logic [31:0]     value;
+  logic [31:0]     other;
+  longint unsigned entries_before[2];
+  longint unsigned replays_before[2];
+  longint unsigned uncorr_before[2];
+  u_watchdog.set_limit(100000);
+  bring_up(8, 1'b1);
+  apb_write(END_A, REG_IDLE_COUNT, param_idle);
+  apb_write(END_B, REG_IDLE_COUNT, param_idle);
+  start_traffic(20, 20);
+  wait_drained(20000);
+  wait_parked(param_idle * 4 + 5000);
+  standby_on = 1'b1;
+
+  for (int d = 0; d < 2; d++) begin
+    int unsigned rx;
+    rx = 1 - d;
+    read_counter(d, CNT_TX_REPLAY, value);
+    replays_before[d] = value;
+    read_counter(rx, CNT_FEC_UNCORR, value);
+    uncorr_before[rx] = value;
+    wait_parked(param_idle * 4 + 5000);
+
+    // Two flits from a parked end, the first lost twice
+    u_chan.trace_next_payload(d, SEQ_UNCORR, SEQ_UNCORR);
+    if (d == AB) begin
+      u_src_a.send(15);
+      u_src_a.send(15);
+    end else begin
+      u_src_b.send(15);
+      u_src_b.send(15);
+    end
+    wait_trace(d, 1, 2000);
+
+    // From the first transmission of the flit to its delivery
+    for (int e = 0; e < 2; e++) begin
+      entries_before[e] = standby_entries[e];
+      quiet_max[e]      = 0;
+    end
+    quiet_watch = 1'b1;
+    wait_trace(d, 3, 5000);
+    quiet_watch = 1'b0;
+    wait_drained(20000);
+
+    $display("INFO direction %0d: flit sent %0d times, longest quiet stretch A %0d B %0d cycles, standby entries A %0d B %0d before delivery",
+             d, u_chan.trace_count(d), quiet_max[END_A], quiet_max[END_B],
+             standby_entries[END_A] - entries_before[END_A],
+             standby_entries[END_B] - entries_before[END_B]);
+    if (u_chan.trace_count(d) != 3) begin
+      fail($sformatf("direction %0d: lost flit sent %0d times, expected 3", d, u_chan.trace_count(d)));
+    end
+    for (int e = 0; e < 2; e++) begin
+      if (quiet_max[e] <= param_idle + 32) begin
+        fail($sformatf("direction %0d: end %s never idle for the idle count while the flit waited (%0d cycles)",
+                       d, end_name(e), quiet_max[e]));
+      end
+      if (standby_entries[e] != entries_before[e]) begin
+        fail($sformatf("direction %0d: end %s requested electrical idle with a flit waiting for retransmission",
+                       d, end_name(e)));
+      end
+    end
+    measure($sformatf("standby_replay_quiet_%s", d == AB ? "a_to_b" : "b_to_a"),
+            real'(quiet_max[END_A] < quiet_max[END_B] ? quiet_max[END_A] : quiet_max[END_B]),
+            $sformatf("target >%0d", param_idle + 32));
+
+    // Recovered by a second NAK, then both ends park
+    wait_parked(param_idle * 4 + 5000);
+    read_counter(d, CNT_TX_REPLAY, value);
+    read_counter(rx, CNT_FEC_UNCORR, other);
+    if (value - replays_before[d] != 2) begin
+      fail($sformatf("end %s: %0d retransmissions of the flit lost twice", end_name(d),
+                     value - replays_before[d]));
+    end
+    if (other - uncorr_before[rx] != 2) begin
+      fail($sformatf("end %s: FEC_UNCORR rose by %0d for two uncorrectable flits", end_name(rx),
+                     other - uncorr_before[rx]));
+    end
+    for (int e = 0; e < 2; e++) begin
+      if (standby_entries[e] == entries_before[e]) begin
+        fail($sformatf("direction %0d: end %s did not park after the replay", d, end_name(e)));
+      end
+    end
+  end
+  standby_on = 1'b0;
+
+  for (int e = 0; e < 2; e++) begin
+    measure($sformatf("standby_entry_after_replay_end_%s", e == END_A ? "a" : "b"),
+            real'(standby_delay_max[e]), $sformatf("target <=%0d", param_idle + 32));
+    if (standby_delay_max[e] > param_idle + 32) begin
+      fail($sformatf("end %s: standby requested %0d cycles after the idle condition", end_name(e),
+                     standby_delay_max[e]));
+    end
+  end
+endtask
+
+// =============================================================================
+// Errors in retransmitted flits
+// =============================================================================
+task automatic test_replay_error();
+  logic [31:0] value;
+  int unsigned rx;
+  u_watchdog.set_limit(200000);
+  bring_up(8, 1'b0);
+  start_traffic(32'hffff_ffff, 32'hffff_ffff);
+  wait_cycles(1000);
+
+  // One symbol error in the retransmission, corrected
+  for (int d = 0; d < 2; d++) u_chan.trace_next_payload(d, SEQ_UNCORR, SEQ_SYMBOL);
+  wait_cycles(2000);
+  for (int d = 0; d < 2; d++) begin
+    if (u_chan.trace_count(d) != 2) begin
+      fail($sformatf("direction %0d: flit lost once sent %0d times, expected 2", d,
+                     u_chan.trace_count(d)));
+    end
+  end
+
+  // The retransmission discarded as well, recovered by the next NAK
+  for (int d = 0; d < 2; d++) u_chan.trace_next_payload(d, SEQ_UNCORR, SEQ_UNCORR);
+  wait_cycles(2000);
+  u_src_a.stop();
+  u_src_b.stop();
+  wait_drained(40000);
+  wait_cycles(200);
+
+  for (int d = 0; d < 2; d++) begin
+    logic [31:0] replays;
+    logic [31:0] timeouts;
+    rx = 1 - d;
+    if (u_chan.trace_count(d) != 3) begin
+      fail($sformatf("direction %0d: flit lost twice sent %0d times, expected 3", d,
+                     u_chan.trace_count(d)));
+    end
+    read_counter(d, CNT_TX_REPLAY, replays);
+    read_counter(d, CNT_REPLAY_TIMEOUT, timeouts);
+    measure($sformatf("replays_end_%s", d == AB ? "a" : "b"), real'(replays), "target 3");
+    if (replays != 3 + timeouts) begin
+      fail($sformatf("end %s: %0d retransmissions with %0d timeouts, expected 3 from NAKs",
+                     end_name(d), replays, timeouts));
+    end
+    read_counter(rx, CNT_FEC_UNCORR, value);
+    if (value != 3) fail($sformatf("end %s: FEC_UNCORR %0d, expected 3", end_name(rx), value));
+    read_counter(rx, CNT_CRC_FAIL, value);
+    if (value != 0) fail($sformatf("end %s: CRC_FAIL %0d, expected 0", end_name(rx), value));
+    for (int c = 0; c < 3; c++) begin
+      read_counter(rx, CNT_FEC_CORR0 + c, value);
+      if (value != ((c == 1) ? 1 : 0)) begin
+        fail($sformatf("end %s: FEC_CORR%0d %0d after one corrected retransmission",
+                       end_name(rx), c, value));
+      end
+    end
+  end
 endtask
