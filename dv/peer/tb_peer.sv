@@ -803,16 +803,27 @@ module tb_peer;
     finish_test();
   endtask
 
+  // Full windows each way, one of each across the wrap. The DUT window fills
+  // while the peer withholds its ACK; the peer window fills behind a lost flit
+  // whose retransmission is held, so the DUT reorders 63 flits around 1023.
   task automatic test_seq_wrap();
+    localparam int unsigned PEER_LOST = 1020;
     int unsigned starts[3] = '{100, 500, 990};
     int unsigned episode;
     int unsigned wrapped_full;
     int unsigned target;
     seq_t        frozen;
+    seq_t        newest;
+    logic [63:0] full_at;
+    bit          peer_done;
+    int unsigned peer_acks;
     bring_up();
     episode      = 0;
     wrapped_full = 0;
+    peer_done    = 1'b0;
     target       = 1150;
+    u_peer.drop_payload(seq_t'(PEER_LOST));
+    u_peer.replay_hold = 1'b1;
     fork
       while (u_peer.dut_new_total < target || u_peer.tx_new_total < target) begin
         if (src_queue.size() < 64 && u_peer.dut_new_total < target) send_to_dut(MSG_MAX_SLOTS);
@@ -823,25 +834,56 @@ module tb_peer;
     join_none
     while (u_peer.dut_new_total < target || u_peer.tx_new_total < target) begin
 
-      // Hold ACKs until the window is full, then release
+      // DUT window: hold ACKs until it is full, then release
       if (episode < 3 && u_peer.dut_new_total >= starts[episode]) begin
         u_peer.ack_hold = 1'b1;
         frozen = u_peer.reported_ack;
         `WAIT_UNTIL(seq_dist(u_peer.dut_wire_next, frozen + 1'b1) == WINDOW, 2000,
                     "the DUT window to fill")
-        if (frozen > SEQ_MOD - WINDOW - 1) wrapped_full++;
         wait_cycles(80);
         if (seq_dist(u_peer.dut_wire_next, frozen + 1'b1) != WINDOW)
           fail("DUT window moved while ACKs were withheld");
+        newest = u_peer.dut_wire_next - 1'b1;
+        $display("%s: DUT window full from %0d to %0d", test_name, seq_t'(frozen + 1'b1), newest);
+        if (newest < seq_t'(frozen + 1'b1)) wrapped_full++;
         u_peer.ack_hold = 1'b0;
         episode++;
+      end
+
+      // Peer window: 64 flits from the lost one, then its retransmission
+      if (!peer_done && u_peer.tx_oldest == seq_t'(PEER_LOST) &&
+          u_peer.tx_outstanding() == WINDOW) begin
+        full_at = cycle;
+        wait_cycles(300);
+        if (u_peer.tx_oldest != seq_t'(PEER_LOST)) fail("a DUT ACK passed the lost flit");
+        if (!u_peer.dut_naks.exists(PEER_LOST)) fail($sformatf("DUT never NAKed flit %0d", PEER_LOST));
+        peer_acks = 0;
+        foreach (u_peer.dut_log[i]) begin
+          if (u_peer.dut_log[i].start_cycle <= full_at || u_peer.dut_log[i].hdr.ftype == FLIT_INIT)
+            continue;
+          peer_acks++;
+          if (u_peer.dut_log[i].hdr.ack != seq_t'(PEER_LOST - 1))
+            fail($sformatf("DUT ACK %0d with flit %0d missing", u_peer.dut_log[i].hdr.ack,
+                           PEER_LOST));
+          if (u_peer.dut_log[i].hdr.nak != 0 && u_peer.dut_log[i].hdr.nak != 1)
+            fail($sformatf("DUT NAK offset %0d with only flit %0d missing",
+                           u_peer.dut_log[i].hdr.nak, PEER_LOST));
+        end
+        if (peer_acks == 0) fail("no DUT header while the peer window was full");
+        $display("%s: peer window full from %0d to %0d, %0d DUT headers with ACK %0d", test_name,
+                 PEER_LOST, seq_t'(u_peer.tx_next - 1'b1), peer_acks, PEER_LOST - 1);
+        u_peer.replay_hold = 1'b0;
+        peer_done = 1'b1;
       end
       @(posedge clk);
       if (cycle > watchdog - 100) break;
     end
-    if (wrapped_full == 0) fail("no full window spanned the sequence wrap");
-    finish_test($sformatf("%0d new flits each way, %0d full windows", u_peer.dut_new_total,
-                          episode));
+    if (wrapped_full == 0) fail("no full DUT window spanned the sequence wrap");
+    if (!peer_done) fail("the peer window never filled behind the lost flit");
+    drain();
+    expect_counter(CNT_PROTO_DROP, 0, 0, "PROTO_DROP");
+    finish_test($sformatf("%0d new flits each way, %0d full DUT windows, one full peer window",
+                          u_peer.dut_new_total, episode));
   endtask
 
   task automatic test_tail_loss();
@@ -880,18 +922,32 @@ module tb_peer;
   endtask
 
   task automatic test_miscorrect();
-    seq_t target;
+    seq_t        target;
+    int unsigned sent;
     u_peer.replay_timeout = 6000;
     bring_up();
     target = u_peer.tx_next + 1;
     u_peer.miscorrect_payload(target);
     for (int i = 0; i < 8; i++) send_to_peer(MSG_MAX_SLOTS);
     drain();
+
+    // Two symbols of one codeword that the reference decoder corrects to a
+    // wrong flit, which only the CRC rejects
+    if (u_peer.miscorrections != 1) fail("no miscorrecting pattern was injected");
+    if (u_peer.miscorrect_first % 3 != u_peer.miscorrect_codeword ||
+        u_peer.miscorrect_second % 3 != u_peer.miscorrect_codeword)
+      fail("the two errors are not in one codeword");
     expect_counter(CNT_CRC_FAIL, 1, 1, "CRC_FAIL");
     expect_counter(CNT_FEC_UNCORR, 0, 0, "FEC_UNCORR");
+    expect_counter(CNT_DUP, 0, 0, "DUP");
     if (!u_peer.dut_naks.exists(int'(target)))
       fail($sformatf("DUT never NAKed the miscorrected flit %0d", target));
-    finish_test();
+    sent = 0;
+    foreach (u_peer.peer_log[i])
+      if (u_peer.peer_log[i].hdr.ftype == FLIT_PAYLOAD && u_peer.peer_log[i].hdr.seq == target) sent++;
+    if (sent != 2) fail($sformatf("flit %0d sent %0d times, expected 2", target, sent));
+    finish_test($sformatf("bytes %0d and %0d of codeword %0d", u_peer.miscorrect_first,
+                          u_peer.miscorrect_second, u_peer.miscorrect_codeword));
   endtask
 
   task automatic test_credit_hold();
@@ -1620,11 +1676,285 @@ module tb_peer;
   endtask
 
   // ===========================================================================
+  // Corner cases of the requirements
+  // ===========================================================================
+  function automatic int unsigned peer_sent(seq_t seq);
+    int unsigned count;
+    count = 0;
+    foreach (u_peer.peer_log[i])
+      if (u_peer.peer_log[i].hdr.ftype == FLIT_PAYLOAD && u_peer.peer_log[i].hdr.seq == seq) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned dut_sent_count(seq_t seq);
+    return u_peer.dut_sent.exists(int'(seq)) ? u_peer.dut_sent[int'(seq)] : 0;
+  endfunction
+
+  // Start cycles of the DUT headers that NAK a flit
+  function automatic void dut_nak_starts(seq_t seq, output logic [63:0] starts[$]);
+    starts.delete();
+    foreach (u_peer.dut_log[i])
+      if (u_peer.dut_log[i].hdr.ftype != FLIT_INIT && u_peer.dut_log[i].hdr.nak != 0 &&
+          seq_t'(u_peer.dut_log[i].hdr.ack + u_peer.dut_log[i].hdr.nak) == seq)
+        starts.push_back(u_peer.dut_log[i].start_cycle);
+  endfunction
+
+  // One peer header retires DUT flits and NAKs a later one, named relative to
+  // the ACK of that header. None of the retired flits may be sent again.
+  task automatic test_ack_nak_header();
+    int unsigned offsets[2] = '{1, 3};
+    seq_t        base;
+    seq_t        acked;
+    seq_t        named;
+    logic [63:0] sent_at;
+    logic [63:0] release_at;
+    logic [63:0] nak_end;
+    hdr_t        hdr;
+    int          next_index;
+    int unsigned replays;
+    int unsigned lost;
+    cfg_replay_timeout    = 4000;
+    u_peer.replay_timeout = 6000;
+    bring_up();
+    for (int i = 0; i < 3; i++) send_to_dut(SLOTS);
+    drain();
+    lost = 0;
+
+    foreach (offsets[k]) begin
+      base  = u_peer.dut_wire_next;
+      acked = base + 3;
+      named = acked + seq_t'(offsets[k]);
+
+      // Eight DUT flits, the named one lost, and with offset 3 the first after the ACK too
+      u_peer.ack_hold = 1'b1;
+      u_peer.nak_hold = 1'b1;
+      u_peer.discard_rx(named, 1);
+      lost++;
+      if (offsets[k] != 1) begin
+        u_peer.discard_rx(acked + 1'b1, 1);
+        lost++;
+      end
+      sent_at = cycle;
+      for (int i = 0; i < 8; i++) send_to_dut(SLOTS);
+      `WAIT_UNTIL(u_peer.dut_wire_next == seq_t'(base + 8), 4000, "eight DUT flits")
+      wait_cycles(100);
+
+      // ACK of the first four and the NAK in one header
+      if (offsets[k] != 1) u_peer.send_nak(named);
+      release_at        = cycle;
+      u_peer.ack_hold   = 1'b0;
+      u_peer.nak_hold   = 1'b0;
+      u_peer.report_now = 1'b1;
+      drain();
+      nak_end = '0;
+      foreach (u_peer.peer_log[i])
+        if (nak_end == 0 && u_peer.peer_log[i].start_cycle > release_at &&
+            u_peer.peer_log[i].hdr.ftype != FLIT_INIT) begin
+          hdr     = u_peer.peer_log[i].hdr;
+          nak_end = u_peer.peer_log[i].end_cycle;
+        end
+      if (nak_end == 0 || hdr.ack != acked || hdr.nak != offsets[k])
+        fail($sformatf("release header %s, expected ACK %0d NAK %0d", u_peer.describe(hdr), acked,
+                       offsets[k]));
+
+      // The named flit goes again first, the retired ones never
+      next_index = -1;
+      foreach (u_peer.dut_log[i])
+        if (next_index < 0 && u_peer.dut_log[i].start_cycle > nak_end &&
+            u_peer.dut_log[i].hdr.ftype == FLIT_PAYLOAD)
+          next_index = i;
+      if (next_index < 0) fail("no DUT payload flit after the NAK");
+      if (u_peer.dut_log[next_index].is_new || u_peer.dut_log[next_index].hdr.seq != named)
+        fail($sformatf("first DUT payload flit after ACK %0d NAK %0d is flit %0d, not flit %0d again",
+                       acked, offsets[k], u_peer.dut_log[next_index].hdr.seq, named));
+      if (u_peer.dut_log[next_index].start_cycle - nak_end > NAK_REACTION)
+        fail($sformatf("retransmission of flit %0d started %0d cycles after the NAK", named,
+                       u_peer.dut_log[next_index].start_cycle - nak_end));
+      for (int unsigned d = 0; d < 8; d++) begin
+        seq_t seq;
+        int unsigned expected;
+        seq      = base + seq_t'(d);
+        expected = (seq == named || (offsets[k] != 1 && seq == seq_t'(acked + 1'b1))) ? 2 : 1;
+        if (dut_sent_count(seq) != expected)
+          fail($sformatf("flit %0d sent %0d times, expected %0d", seq, dut_sent_count(seq),
+                         expected));
+      end
+      $display("%s: ACK %0d with NAK offset %0d, flit %0d sent again %0d cycles later", test_name,
+               acked, offsets[k], named, u_peer.dut_log[next_index].start_cycle - nak_end);
+    end
+    read_counter(CNT_TX_REPLAY, replays);
+    if (replays != lost) fail($sformatf("counter TX_REPLAY is %0d, expected %0d", replays, lost));
+    expect_counter(CNT_REPLAY_TIMEOUT, 0, 0, "REPLAY_TIMEOUT");
+    finish_test();
+  endtask
+
+  // The DUT payload flit that carries the ACK of a peer flit is lost and NAKed
+  // by a later peer flit. Its retransmission carries the ACK of that later flit.
+  task automatic test_nak_ack_carrier();
+    seq_t        target;
+    seq_t        carrier;
+    hdr_t        lost_hdr;
+    hdr_t        retx_hdr;
+    bit          retx_seen;
+    bit          naked;
+    int          first_index;
+    cfg_replay_timeout    = 4000;
+    u_peer.replay_timeout = 6000;
+    bring_up();
+
+    // The DUT sends payload flits back to back
+    feed_stop = 1'b0;
+    fork
+      while (!feed_stop) begin
+        if (src_queue.size() < 48) send_to_dut(MSG_MAX_SLOTS);
+        @(posedge clk);
+      end
+    join_none
+    wait_cycles(400);
+
+    target = u_peer.tx_next;
+    u_peer.lose_ack_carrier(target);
+    send_to_peer(SLOTS);
+    `WAIT_UNTIL(u_peer.carrier_lost, 2000, "a DUT flit with the ACK of the peer flit")
+    lost_hdr = u_peer.carrier_hdr;
+    if (lost_hdr.ftype != FLIT_PAYLOAD)
+      fail("the first DUT header with the ACK was a control flit, not a payload flit");
+    carrier = lost_hdr.seq;
+
+    // Two more peer flits, which carry the NAK and move the DUT ACK on
+    send_to_peer(SLOTS);
+    send_to_peer(SLOTS);
+    `WAIT_UNTIL(dut_sent_count(carrier) >= 2, 2000, "the retransmission of the lost flit")
+    wait_cycles(200);
+    feed_stop = 1'b1;
+    drain();
+
+    // The lost flit was the first to carry the ACK
+    first_index = -1;
+    foreach (u_peer.dut_log[i])
+      if (first_index < 0 && u_peer.dut_log[i].hdr.ftype != FLIT_INIT &&
+          u_peer.dut_log[i].start_cycle > u_peer.up_cycle &&
+          seq_dist(u_peer.dut_log[i].hdr.ack, target) < WINDOW)
+        first_index = i;
+    if (first_index < 0 || !u_peer.dut_log[first_index].faulted)
+      fail("the lost flit was not the first DUT header with the ACK");
+
+    // NAK, one retransmission, fresh fields
+    naked = 1'b0;
+    foreach (u_peer.peer_log[i])
+      if (u_peer.peer_log[i].hdr.ftype != FLIT_INIT && u_peer.peer_log[i].hdr.nak != 0 &&
+          seq_t'(u_peer.peer_log[i].hdr.ack + u_peer.peer_log[i].hdr.nak) == carrier)
+        naked = 1'b1;
+    if (!naked) fail($sformatf("peer never NAKed the lost flit %0d", carrier));
+    if (dut_sent_count(carrier) != 2)
+      fail($sformatf("flit %0d sent %0d times, expected 2", carrier, dut_sent_count(carrier)));
+    retx_seen = 1'b0;
+    foreach (u_peer.dut_log[i])
+      if (!retx_seen && u_peer.dut_log[i].hdr.ftype == FLIT_PAYLOAD && !u_peer.dut_log[i].is_new &&
+          u_peer.dut_log[i].hdr.seq == carrier) begin
+        retx_seen = 1'b1;
+        retx_hdr  = u_peer.dut_log[i].hdr;
+      end
+    if (!retx_seen) fail("retransmission of the lost flit not seen");
+    if (seq_dist(retx_hdr.ack, lost_hdr.ack) < 1 || seq_dist(retx_hdr.ack, lost_hdr.ack) > 2)
+      fail($sformatf("retransmission carries ACK %0d, the lost header ACK %0d, and a later peer flit carried the NAK",
+                     retx_hdr.ack, lost_hdr.ack));
+    if (peer_sent(target) != 1)
+      fail($sformatf("peer flit %0d sent %0d times", target, peer_sent(target)));
+    expect_counter(CNT_TX_REPLAY, 1, 1, "TX_REPLAY");
+    expect_counter(CNT_REPLAY_TIMEOUT, 0, 0, "REPLAY_TIMEOUT");
+    expect_counter(CNT_DUP, 0, 0, "DUP");
+    finish_test($sformatf("flit %0d lost with ACK %0d, sent again with ACK %0d", carrier,
+                          lost_hdr.ack, retx_hdr.ack));
+  endtask
+
+  // A retransmission with one symbol error in every codeword is corrected
+  task automatic test_replay_corrected();
+    seq_t        target;
+    logic [63:0] starts[$];
+    u_peer.replay_timeout = 6000;
+    bring_up();
+    target = u_peer.tx_next + 1;
+    u_peer.drop_payload(target);
+    u_peer.correctable_payload(target);
+    for (int i = 0; i < 8; i++) send_to_peer(MSG_MAX_SLOTS);
+    drain();
+    if (peer_sent(target) != 2)
+      fail($sformatf("flit %0d sent %0d times, expected 2", target, peer_sent(target)));
+    dut_nak_starts(target, starts);
+    if (starts.size() != 1) fail($sformatf("flit %0d NAKed %0d times, expected once", target,
+                                           starts.size()));
+    for (int unsigned cw = 0; cw < 3; cw++)
+      expect_counter(CNT_FEC_CORR0 + cw, 1, 1, $sformatf("FEC_CORR%0d", cw));
+    expect_counter(CNT_FEC_UNCORR, 0, 0, "FEC_UNCORR");
+    expect_counter(CNT_CRC_FAIL, 0, 0, "CRC_FAIL");
+    expect_counter(CNT_DUP, 0, 0, "DUP");
+    finish_test();
+  endtask
+
+  // Retransmissions lost again: an uncorrectable one and a miscorrected one
+  // from the peer, recovered by the DUT NAK timeout, and a DUT retransmission
+  // lost on the wire, recovered by the peer NAK timeout
+  task automatic test_replay_discarded();
+    localparam int unsigned NAK_TIMEOUT = 256;
+    seq_t        lost[2];
+    seq_t        dut_target;
+    logic [63:0] starts[$];
+    int unsigned gap;
+    string       note;
+    cfg_replay_timeout    = 4000;
+    u_peer.replay_timeout = 6000;
+    bring_up();
+    lost[0]    = u_peer.tx_next + 1;
+    lost[1]    = u_peer.tx_next + 4;
+    dut_target = u_peer.dut_wire_next + 2;
+    u_peer.drop_payload(lost[0]);
+    u_peer.uncorrectable_payload(lost[0]);
+    u_peer.drop_payload(lost[1]);
+    u_peer.miscorrect_payload(lost[1]);
+    u_peer.discard_rx(dut_target, 2);
+    for (int i = 0; i < 10; i++) begin
+      send_to_peer(MSG_MAX_SLOTS);
+      send_to_dut(MSG_MAX_SLOTS);
+    end
+    drain();
+
+    note = "";
+    foreach (lost[k]) begin
+      if (peer_sent(lost[k]) != 3)
+        fail($sformatf("flit %0d sent %0d times, expected 3", lost[k], peer_sent(lost[k])));
+      dut_nak_starts(lost[k], starts);
+      if (starts.size() != 2)
+        fail($sformatf("flit %0d NAKed %0d times, expected twice", lost[k], starts.size()));
+      gap = starts[1] - starts[0];
+      if (gap < NAK_TIMEOUT || gap > NAK_TIMEOUT + TIMER_SLACK)
+        fail($sformatf("flit %0d NAKed again %0d cycles after its first NAK, NAK timeout %0d",
+                       lost[k], gap, NAK_TIMEOUT));
+      note = {note, $sformatf(" flit %0d NAKed again after %0d cycles;", lost[k], gap)};
+    end
+    if (u_peer.miscorrections != 1) fail("no miscorrecting pattern was injected");
+    expect_counter(CNT_FEC_UNCORR, 1, 1, "FEC_UNCORR");
+    expect_counter(CNT_CRC_FAIL, 1, 1, "CRC_FAIL");
+
+    if (dut_sent_count(dut_target) != 3)
+      fail($sformatf("DUT flit %0d sent %0d times, expected 3", dut_target,
+                     dut_sent_count(dut_target)));
+    expect_counter(CNT_TX_REPLAY, 2, 2, "TX_REPLAY");
+    expect_counter(CNT_REPLAY_TIMEOUT, 0, 0, "REPLAY_TIMEOUT");
+    finish_test(note);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
+  bit setup_done;
+  bit claimed;
+
   initial begin
     cycle              = '0;
     tb_errors          = 0;
+    setup_done         = 1'b0;
+    claimed            = 1'b0;
 
     // A falling edge before the first clock, so the asynchronous reset acts
     // whatever the initial state
@@ -1666,29 +1996,56 @@ module tb_peer;
     @(posedge clk);
     u_peer.seed(seed * 7 + 3);
 
+    setup_done = 1'b1;
+    @(posedge clk);
+    if (!claimed) fail($sformatf("unknown test %s", test_kind));
+  end
+
+  // Tests are split over several processes, because each process becomes one
+  // C++ function whose compile time grows steeply with its size
+  initial begin
+    wait (setup_done);
     case (test_kind)
-      "link_up":        test_link_up();
-      "msg_each_way":   test_msg_each_way();
-      "nak_retransmit": test_nak_retransmit();
-      "replay_timeout": test_replay_timeout();
-      "retrain":        test_retrain();
-      "duplicate":      test_duplicate();
-      "out_of_window":  test_out_of_window();
-      "seq_wrap":       test_seq_wrap();
-      "tail_loss":      test_tail_loss();
-      "miscorrect":     test_miscorrect();
-      "credit_hold":    test_credit_hold();
-      "credit_req":     test_credit_req();
-      "peer_reset":     test_peer_reset();
-      "full_buffer_ack": test_full_buffer_ack();
-      "ack_cancels_replay": test_ack_cancels_replay();
-      "nak_wrap":       test_nak_wrap();
-      "ctrl_seq":       test_ctrl_seq();
-      "old_session_init": test_old_session_init();
-      "dut_reset":      test_dut_reset();
-      "width_stale_ack": test_width_stale_ack();
-      "width_repeat":   test_width_repeat();
-      default:          fail($sformatf("unknown test %s", test_kind));
+      "link_up":        begin claimed = 1'b1; test_link_up(); end
+      "msg_each_way":   begin claimed = 1'b1; test_msg_each_way(); end
+      "nak_retransmit": begin claimed = 1'b1; test_nak_retransmit(); end
+      "replay_timeout": begin claimed = 1'b1; test_replay_timeout(); end
+      "retrain":        begin claimed = 1'b1; test_retrain(); end
+      "duplicate":      begin claimed = 1'b1; test_duplicate(); end
+      "out_of_window":  begin claimed = 1'b1; test_out_of_window(); end
+      "seq_wrap":       begin claimed = 1'b1; test_seq_wrap(); end
+      "tail_loss":      begin claimed = 1'b1; test_tail_loss(); end
+      "miscorrect":     begin claimed = 1'b1; test_miscorrect(); end
+      "credit_hold":    begin claimed = 1'b1; test_credit_hold(); end
+      "credit_req":     begin claimed = 1'b1; test_credit_req(); end
+      "peer_reset":     begin claimed = 1'b1; test_peer_reset(); end
+      default:          ;
+    endcase
+  end
+
+  initial begin
+    wait (setup_done);
+    case (test_kind)
+      "full_buffer_ack":    begin claimed = 1'b1; test_full_buffer_ack(); end
+      "ack_cancels_replay": begin claimed = 1'b1; test_ack_cancels_replay(); end
+      "nak_wrap":           begin claimed = 1'b1; test_nak_wrap(); end
+      "ctrl_seq":           begin claimed = 1'b1; test_ctrl_seq(); end
+      "old_session_init":   begin claimed = 1'b1; test_old_session_init(); end
+      "dut_reset":          begin claimed = 1'b1; test_dut_reset(); end
+      "width_stale_ack":    begin claimed = 1'b1; test_width_stale_ack(); end
+      "width_repeat":       begin claimed = 1'b1; test_width_repeat(); end
+      default:              ;
+    endcase
+  end
+
+  initial begin
+    wait (setup_done);
+    case (test_kind)
+      "ack_nak_header":   begin claimed = 1'b1; test_ack_nak_header(); end
+      "nak_ack_carrier":  begin claimed = 1'b1; test_nak_ack_carrier(); end
+      "replay_corrected": begin claimed = 1'b1; test_replay_corrected(); end
+      "replay_discarded": begin claimed = 1'b1; test_replay_discarded(); end
+      default:            ;
     endcase
   end
 

@@ -131,6 +131,14 @@ module pyl_tb_peer
   logic [31:0]      out_epoch;
   logic [63:0]      eidle_req_cycle;
   int unsigned      eidle_req_count;
+  int unsigned      miscorrections;
+  int unsigned      miscorrect_codeword;
+  int unsigned      miscorrect_first;
+  int unsigned      miscorrect_second;
+  bit               carrier_armed;
+  seq_t             carrier_target;
+  bit               carrier_lost;
+  hdr_t             carrier_hdr;
 
   // ===========================================================================
   // Protocol state
@@ -339,6 +347,13 @@ module pyl_tb_peer
 
   function automatic void uncorrectable_flit_number(int unsigned number);
     fault_flit_number(number, FAULT_UNCORR);
+  endfunction
+
+  // The first DUT flit whose ACK covers this peer flit is lost on the wire
+  function automatic void lose_ack_carrier(seq_t seq);
+    carrier_armed  = 1'b1;
+    carrier_target = seq;
+    carrier_lost   = 1'b0;
   endfunction
 
   function automatic bit is_up();
@@ -744,6 +759,15 @@ module pyl_tb_peer
     is_new         = wire_checks(hdr, verdict.flit, lanes);
     dut_log.push_back({rx_start_cycle, cycle, hdr, is_new, 1'b0, 4'(lanes)});
     if (verbose) $display("peer: cycle %0d: DUT x%0d %s", cycle, lanes, describe(hdr));
+    if (carrier_armed && hdr.ftype != FLIT_INIT && state == PEER_UP &&
+        seq_dist(hdr.ack, carrier_target) < WINDOW) begin
+      carrier_armed = 1'b0;
+      carrier_lost  = 1'b1;
+      carrier_hdr   = hdr;
+      dut_log[dut_log.size() - 1].faulted = 1'b1;
+      rx_discarded++;
+      return;
+    end
     case (hdr.ftype)
       FLIT_INIT:    on_init(hdr);
       FLIT_CONTROL: on_control(hdr);
@@ -784,7 +808,11 @@ module pyl_tb_peer
     if (forced_nak.size() > 0) begin
       missing = forced_nak.pop_front();
       offset  = seq_dist(missing, ack_field);
-      if (offset >= 1 && offset <= WINDOW) nak_field = nak_t'(offset);
+      if (offset >= 1 && offset <= WINDOW) begin
+        nak_field = nak_t'(offset);
+        nak_sent[int'(missing)%WINDOW]  = 1'b1;
+        nak_cycle[int'(missing)%WINDOW] = cycle;
+      end
     end else if (!nak_hold && nak_candidate(missing)) begin
       offset = seq_dist(missing, ack_field);
       if (offset >= 1 && offset <= WINDOW) begin
@@ -854,7 +882,13 @@ module pyl_tb_peer
           trial = set_byte(trial, second_pos,
                            get_byte(trial, second_pos) ^ (8'(rand32() % 255) + 1));
           verdict = fec_decode(trial);
-          if (verdict.crc_fail && verdict.corr != 0) return trial;
+          if (verdict.crc_fail && verdict.corr == 3'(1 << cw)) begin
+            miscorrections++;
+            miscorrect_codeword = cw;
+            miscorrect_first    = first_pos;
+            miscorrect_second   = second_pos;
+            return trial;
+          end
         end
         error("no miscorrecting error pattern found");
       end
@@ -1122,6 +1156,9 @@ module pyl_tb_peer
     dut_wire_next   = '0;
     dut_new_count   = '0;
     dut_init_count  = 0;
+    miscorrections  = 0;
+    carrier_armed   = 1'b0;
+    carrier_lost    = 1'b0;
     answer_at       = '0;
     dut_wire_lanes  = 0;
     dut_new_total   = 0;
