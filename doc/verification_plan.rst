@@ -21,7 +21,7 @@ cycle watchdog fails a run that hangs.
 
 ``make test`` writes the vectors, builds each bench folder and runs every line
 of its ``tests.txt``. Runs listed in ``dv/known_failures.txt`` are built and
-run, but their failure does not fail the suite (section 5).
+run, but their failure does not fail the suite (section 6).
 
 2 Benches
 =========
@@ -72,14 +72,15 @@ The benches are listed in the table below.
    * - ``dv/peer``
      - One instance against the flit-level reference peer: link-up, NAK,
        replay timeout, retrain, duplicates, window, sequence wrap, tail loss,
-       miscorrection, credit hold and credit request, peer reset, and the
-       directed cases of the model check
+       miscorrection, errors in retransmissions, credit hold and credit
+       request, peer reset, and the directed cases of the model check
    * - ``dv/top``
      - Two instances through the PHY and channel model (delay, byte errors,
        flit corruption, exact injection, stuck lanes, lane-ready and wake
        times, parking rule): traffic at every width, FEC correction,
        backpressure, malformed messages, latency, reset of each end, register
-       access, the four use cases, width changes, retrain, standby and wake
+       access, the four use cases, width changes, retrain, errors in
+       retransmissions, standby and wake, standby under register polling
 
 3 Target measurements
 =====================
@@ -103,11 +104,12 @@ test``. The values measured are in the README.
      - ``top/idle_power``
    * - Use case 2, standby entry
      - idle count plus 32 cycles
-     - ``top/idle_power``, ``top/idle_parked``
+     - ``top/idle_power``, ``top/idle_parked``, ``top/standby_poll``,
+       ``top/standby_replay``
    * - Use case 2, first message after wake
      - 64 cycles plus the PHY wake time
      - ``top/idle_power``, ``top/wake_w20``, ``top/wake_w100``,
-       ``top/wake_w400``
+       ``top/wake_w400``, ``top/standby_poll``
    * - Use case 3, stall per width change
      - at most 128 cycles
      - ``top/width_change``, ``top/width_change_replay``
@@ -115,7 +117,95 @@ test``. The values measured are in the README.
      - at most 24 cycles
      - ``top/latency``
 
-4 Other checks
+Register access leaves standby alone. ``top/standby_poll`` reads ``STATUS`` and
+every counter of both ends at gaps of 16 cycles and of the idle count plus 64
+cycles. Each end must park within the idle count plus 32 cycles and stay
+parked, with ``STATUS`` reading STANDBY, no counter moving and no flit sent. A
+write of 1 to ``CTRL.WAKE`` must wake a parked end without waking its peer, and
+a ``CTRL.TARGET_WIDTH`` write in standby must leave the end parked and take
+effect after the next wake.
+
+4 Corner cases
+==============
+
+The corner cases of the link protocol are covered by the runs in the table
+below. Every run is on a fixed seed, and its expected values come from the
+reference peer, the scoreboard or the channel model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Corner case
+     - Run
+     - Check
+   * - A NAK for the flit that carries the ACK that would retire it
+     - ``peer/ack_nak_header``
+     - One peer header acknowledges four DUT flits and NAKs a later one, at
+       offsets 1 and 3. The DUT applies the ACK first, reads the offset from
+       that ACK, sends the named flit again first and alone, and never sends a
+       retired flit again. ``TX_REPLAY`` equals the flits lost.
+   * -
+     - ``peer/nak_wrap``
+     - The same at ACK 1023 with NAK offset 1 and the window full
+   * -
+     - ``peer/nak_ack_carrier``
+     - The first DUT payload flit whose header acknowledges a peer flit is
+       lost, and a later peer flit NAKs it. The DUT sends it exactly once more,
+       carrying the newer ACK of that later flit, and the peer flit is retired
+       without a replay.
+   * -
+     - ``peer/ack_cancels_replay``
+     - An ACK that arrives around the replay timeout cancels a waiting
+       retransmission, and no retired flit starts more than 12 cycles after it
+   * - Sequence wrap with the window full
+     - ``peer/seq_wrap``
+     - The DUT window is filled to 64 flits three times while the peer
+       withholds its ACK, once across 1023 to 0, and must not move. The peer
+       window is filled to 64 flits behind a lost flit 1020 with its
+       retransmission held, so the DUT holds 63 flits across the wrap, keeps
+       ACK 1019 and NAKs only 1020. Every message arrives once and in order.
+   * - An error in the retransmitted flit
+     - ``peer/replay_corrected``
+     - The retransmission of a lost peer flit carries one symbol error in each
+       codeword. Each ``FEC_CORRi`` counts 1, the flit is NAKed once and
+       delivered.
+   * -
+     - ``peer/replay_discarded``
+     - Retransmissions of two lost peer flits are uncorrectable and
+       miscorrected. ``FEC_UNCORR`` and ``CRC_FAIL`` count 1 each, and each flit
+       is NAKed again within the NAK timeout plus 48 cycles. A DUT flit lost
+       twice is sent three times, with ``TX_REPLAY`` 2 and no replay timeout.
+   * -
+     - ``top/replay_error``
+     - Under traffic both ways, a retransmission with one symbol error is
+       corrected (``FEC_CORR1`` 1) and one lost again is recovered by the next
+       NAK. ``FEC_UNCORR`` is exactly 3 and ``TX_REPLAY`` 3 plus any replay
+       timeouts at each end.
+   * - A width change while a replay is pending
+     - ``top/width_change_replay``
+     - For x8 to x2 and back, one flit each way is corrupted before the width
+       write and is retransmitted after it. Nothing is lost or duplicated, and
+       no direction goes more than 128 cycles without a payload flit.
+   * - A standby request while a replay is pending
+     - ``top/standby_replay``
+     - From parked ends with an idle count of 32, the first of two flits each
+       way is lost twice. Both ends stay idle for longer than the idle count
+       plus 32 cycles while it waits, yet neither requests electrical idle
+       before it is delivered. Both park afterwards within the idle count plus
+       32 cycles, and nothing is lost or duplicated.
+   * - Two symbol errors in one interleave that the FEC miscorrects and the CRC
+       must reject
+     - ``peer/miscorrect``
+     - Two bytes of one codeword that the reference decoder corrects to a wrong
+       flit. ``CRC_FAIL`` counts 1 and ``FEC_UNCORR`` 0, the DUT NAKs the flit,
+       and it is sent exactly twice.
+   * -
+     - ``top/fec_exact``
+     - Eight flits with two errors in codeword 1, each discarded and counted as
+       ``FEC_UNCORR`` or ``CRC_FAIL`` and recovered by replay
+
+5 Other checks
 ==============
 
 ``make lint`` runs Verilator ``-Wall`` and slang on the behavioural build and
@@ -153,7 +243,7 @@ A run that fails, including by its cycle watchdog or an assertion, kills the
 mutant. A build error or a wall-clock limit is not a kill. One survivor is
 waived in ``dv/mutants_waived.txt`` with its reason.
 
-5 Known issues
+6 Known issues
 ==============
 
 Each open issue is listed below with its reason. The list is kept equal to
@@ -165,6 +255,10 @@ Each open issue is listed below with its reason. The list is kept equal to
 
    * - Item
      - Reason
+   * - ``top/standby_poll``
+     - An APB read of ``STATUS`` or of a counter still wakes a parked end,
+       against section 8.5 of the Poissy-LL Interface Specification. The run
+       fails until the design follows that rule.
    * - Layout of most units
      - ``make pnr`` lays out the design unit by unit, because the whole is past
        40,000 cells. Only ``pyl_link_ctrl`` and ``pyl_pwr_mgr`` have been taken
@@ -174,7 +268,7 @@ Each open issue is listed below with its reason. The list is kept equal to
      - The synthesized netlist has not been simulated in Icarus, so the check
        that it leaves reset with every control output known has not been run.
    * - Unbounded proofs
-     - Every formal proof is bounded (section 4). The sequence wrap of the
+     - Every formal proof is bounded (section 5). The sequence wrap of the
        reduced size is not reached within the depths.
    * - Clock-enable margin
      - The summed enables at 10% load measure 19.1% against 20%. The packer
