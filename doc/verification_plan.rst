@@ -255,10 +255,6 @@ Each open issue is listed below with its reason. The list is kept equal to
 
    * - Item
      - Reason
-   * - ``top/standby_poll``
-     - An APB read of ``STATUS`` or of a counter still wakes a parked end,
-       against section 8.5 of the Poissy-LL Interface Specification. The run
-       fails until the design follows that rule.
    * - Layout of most units
      - ``make pnr`` lays out the design unit by unit, because the whole is past
        40,000 cells. Only ``pyl_link_ctrl`` and ``pyl_pwr_mgr`` have been taken
