@@ -170,7 +170,7 @@ module pyl_sva_retry
       if (nak_live && !restart_i) begin
         watch_q <= 1'b1;
         watch_seq_q <= nak_seq_i;
-        ahead_q     <= retire ? start_count_t'(nak_seq_i - ack_seq_i - 1'b1)
+        ahead_q     <= retire ? start_count_t'(seq_t'(nak_seq_i - ack_seq_i - 1'b1))
                               : start_count_t'(nak_delta);
         starts_q <= '0;
       end
