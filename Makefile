@@ -53,7 +53,7 @@ elab:
 include dv/coverage.mk
 
 # =============================================================================
-# Bounded proofs of the retry controller and the tracker
+# Proofs of the retry controller and the tracker
 # =============================================================================
 include formal/formal.mk
 

@@ -2,13 +2,14 @@
 // pyl_fv_ram_1r1w.sv : Narrow one-read one-write RAM for proofs
 // =============================================================================
 
-// Stands in for the RAM wrapper in the proofs. Only the low KEEP_W bits of each
-// word are stored, so the sequence tag that the harness places there survives
-// and the rest of the word reads as zero.
-module pyl_ram_1r1w #(
+// Stands in for the RAM wrapper in the proofs. Only the low SEQ_W bits of each
+// row are stored, so the sequence tag that the harness places there survives
+// and the rest of the row reads as zero.
+module pyl_ram_1r1w
+  import pyl_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 512,
-    parameter  int unsigned KEEP_W = 12,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk_i,
@@ -20,15 +21,15 @@ module pyl_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  logic [KEEP_W-1:0] mem_q[DEPTH];
-  logic [KEEP_W-1:0] rdata_q;
+  logic [SEQ_W-1:0] tag_q[DEPTH];
+  logic [SEQ_W-1:0] rdata_q;
 
   always_ff @(posedge clk_i) begin
     if (we_i) begin
-      mem_q[waddr_i] <= wdata_i[KEEP_W-1:0];
+      tag_q[waddr_i] <= wdata_i[SEQ_W-1:0];
     end
     if (re_i) begin
-      rdata_q <= mem_q[raddr_i];
+      rdata_q <= tag_q[raddr_i];
     end
   end
 

@@ -37,8 +37,12 @@ module pyl_fv_retry
   // one begun in the NAK cycle and one for a replay timeout already taken
   localparam int unsigned NAK_SLACK = 2;
 
+  // Type and sequence, the low bits of a header
+  localparam int unsigned KEEP_W = $bits(flit_type_e) + SEQ_W;
+
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [START_W-1:0] start_count_t;
+  typedef logic [WIN_IDX_W-1:0] entry_t;
 
   // ===========================================================================
   // Reset
@@ -113,6 +117,37 @@ module pyl_fv_retry
 
   assign unused_outputs = ^{replay_timer_run, replay_timer_restart, credit_stall, credit_update,
                             replay, ack_bad, busy};
+
+  // ===========================================================================
+  // Unit state
+  // ===========================================================================
+
+  // Every name inside the unit is taken here, for the invariants below
+  seq_t                                 unit_oldest;
+  seq_t                                 unit_next;
+  logic    [   WIN_IDX_W:0]             unit_outstanding;
+  credit_t                              unit_sent;
+  credit_t                              unit_used;
+  logic    [    WINDOW-1:0]             unit_request;
+  logic                                 unit_timeout;
+  logic                                 unit_active;
+  logic    [BEAT_IDX_W-1:0]             unit_beat;
+  logic                                 unit_pick_valid;
+  entry_t                               unit_pick_entry;
+  logic    [    WINDOW-1:0][KEEP_W-1:0] unit_ram_hdr;
+
+  assign unit_oldest      = u_dut.oldest_q;
+  assign unit_next        = u_dut.next_q;
+  assign unit_outstanding = u_dut.outstanding_q;
+  assign unit_sent        = u_dut.credit_sent_q;
+  assign unit_used        = u_dut.credit_used_q;
+  assign unit_request     = u_dut.pending_q | u_dut.sweep_q;
+  assign unit_timeout     = u_dut.timeout_q;
+  assign unit_active      = u_dut.active_q;
+  assign unit_beat        = u_dut.beat_idx_q;
+  assign unit_pick_valid  = u_dut.pick_valid;
+  assign unit_pick_entry  = u_dut.pick_entry;
+  assign unit_ram_hdr     = u_dut.u_replay_ram.hdr_q;
 
   // ===========================================================================
   // Flits seen on the beat port
@@ -304,6 +339,76 @@ module pyl_fv_retry
   end
 
   // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  // Unit entries by age from the oldest, and the work owed ahead of the watched flit
+  entry_t                    oldest_entry;
+  entry_t                    watch_entry;
+  entry_t                    watch_age;
+  logic         [WINDOW-1:0] live;
+  logic         [WINDOW-1:0] ram_wrong;
+  start_count_t              older_requests;
+  logic                      pick_stale;
+  logic                      watch_sent;
+  start_count_t              watch_owed;
+
+  assign oldest_entry = unit_oldest[WIN_IDX_W-1:0];
+  assign watch_entry  = watch_seq_q[WIN_IDX_W-1:0];
+  assign watch_age    = watch_entry - oldest_entry;
+
+  always_comb begin
+    older_requests = '0;
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      entry_t age;
+      age = entry_t'(entry) - oldest_entry;
+      live[entry] = {1'b0, age} < unit_outstanding;
+      ram_wrong[entry] = live[entry]
+                       && (unit_ram_hdr[entry] != {seq_t'(unit_oldest + age), FLIT_PAYLOAD});
+      if (unit_request[entry] && (age < watch_age)) begin
+        older_requests = older_requests + 1'b1;
+      end
+    end
+  end
+
+  // A pick made before the NAK landed can still send a younger flit once
+  assign pick_stale = !unit_active && !unit_timeout && unit_pick_valid
+                    && unit_request[unit_pick_entry]
+                    && (entry_t'(unit_pick_entry - oldest_entry) > watch_age);
+
+  assign watch_sent = vis_retx && (hdr.seq == watch_seq_q);
+  assign watch_owed = older_requests + start_count_t'(unit_timeout && (watch_age != '0))
+                    + start_count_t'(vis_counted && !watch_sent) + start_count_t'(pick_stale);
+
+  always_comb begin
+    if (rst_ni) begin
+      // Window, sequence and credit against the reference
+      ai_outstanding : assert (count_t'(unit_outstanding) == unacked);
+      ai_window : assert (unit_outstanding <= (WIN_IDX_W + 1)'(WINDOW));
+      ai_next : assert (unit_next == next_q + seq_t'(vis_new));
+      ai_next_follows : assert (unit_next == unit_oldest + seq_t'(unit_outstanding));
+      ai_sent : assert (unit_sent == sent_now);
+      ai_used : assert (unit_used == credit_t'(sent_now - returned_q));
+      ai_credit : assert (unit_used <= credit_t'(CREDITS_INIT));
+
+      // Requests, timeout and replay RAM only for unacknowledged flits
+      ai_request_live : assert ((unit_request & ~live) == '0);
+      ai_timeout_live : assert (!unit_timeout || (unit_outstanding != '0));
+      ai_ram : assert (ram_wrong == '0);
+      ai_beat : assert (!unit_active || (unit_beat != '0));
+
+      // The watched flit stays requested until sent, and the work ahead of it is paid for
+      ai_watch_live :
+      assert (!watch_q || ((seq_t'(watch_seq_q - unit_oldest) < seq_t'(unit_outstanding))
+                           && (unit_request[watch_entry] || retrain_req || watch_sent)));
+      ai_watch_ahead : assert (!watch_q || (ahead_q < start_count_t'(WINDOW)));
+      ai_watch_owed :
+      assert (!watch_q || ((START_W + 1)'(starts_q) + (START_W + 1)'(watch_owed)
+                           <= (START_W + 1)'(ahead_q) + (START_W + 1)'(NAK_SLACK)));
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
   always_comb begin
@@ -329,6 +434,7 @@ module pyl_fv_retry
       // Reached cases
       cp_nak_behind : cover (watch_q && vis_retx && (hdr.seq == watch_seq_q) && (ahead_q != '0));
       cp_window_full : cover (unacked == count_t'(WINDOW));
+      cp_wrap_full : cover (vis_new && (unacked == count_t'(WINDOW)) && (hdr.seq < oldest_q));
       cp_last_credit :
       cover (vis_new && (credit_t'(sent_q - returned_last_q) == credit_t'(CREDITS_INIT - 1)));
     end

@@ -28,6 +28,8 @@ module pyl_fv_rx_tracker
   localparam int unsigned ROWS = 4;
   localparam int unsigned ROW_IDX_W = 2;
   localparam int unsigned ROW_W = BEAT_W;
+  localparam int unsigned RAM_DEPTH = WINDOW * ROWS;
+  localparam int unsigned RAM_ADDR_W = WIN_IDX_W + ROW_IDX_W;
   localparam int unsigned GAP = 4;
   localparam int unsigned GAP_W = 2;
   localparam int unsigned COUNT_W = WIN_IDX_W + 2;
@@ -36,6 +38,7 @@ module pyl_fv_rx_tracker
   typedef logic [WIN_IDX_W-1:0] win_idx_t;
   typedef logic [ROW_IDX_W-1:0] row_idx_t;
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [WIN_IDX_W:0] win_count_t;
 
   // ===========================================================================
   // Reset and the watched sequence number
@@ -125,6 +128,74 @@ module pyl_fv_rx_tracker
                             dup_event, proto_drop, busy};
 
   // ===========================================================================
+  // Unit state
+  // ===========================================================================
+
+  // Every name inside the unit is taken here, for the RAM ports and the invariants
+  logic                      unit_ram_we;
+  logic     [RAM_ADDR_W-1:0] unit_ram_waddr;
+  logic                      unit_ram_re;
+  logic     [RAM_ADDR_W-1:0] unit_ram_raddr;
+  seq_t                      unit_base;
+  logic     [    WINDOW-1:0] unit_rcvd;
+  logic     [    WINDOW-1:0] unit_held;
+  logic                      unit_run_valid;
+  logic     [   WIN_IDX_W:0] unit_run_len;
+  logic                      unit_store;
+  win_idx_t                  unit_store_offset;
+  win_idx_t                  unit_store_index;
+  logic                      unit_bypass;
+  logic                      unit_write_active;
+  row_idx_t                  unit_write_row;
+  win_idx_t                  unit_write_index;
+  seq_t                      unit_fetch;
+  seq_t                      unit_free;
+  logic                      unit_read_active;
+  row_idx_t                  unit_read_row;
+  win_idx_t                  unit_read_index;
+  logic                      unit_capture;
+  row_idx_t                  unit_capture_row;
+  logic                      unit_stage_valid;
+  seq_t     [      ROWS-2:0] unit_stage_tag;
+  seq_t                      unit_ram_out;
+  seq_t     [ RAM_DEPTH-1:0] unit_ram_tag;
+
+  assign unit_ram_we       = u_dut.ram_we;
+  assign unit_ram_waddr    = u_dut.ram_waddr;
+  assign unit_ram_re       = u_dut.ram_re;
+  assign unit_ram_raddr    = u_dut.ram_raddr;
+  assign unit_base         = u_dut.base_q;
+  assign unit_rcvd         = u_dut.rcvd_q;
+  assign unit_held         = u_dut.held_q;
+  assign unit_run_valid    = u_dut.run_valid_q;
+  assign unit_run_len      = u_dut.run_len_q;
+  assign unit_store        = u_dut.store_q;
+  assign unit_store_offset = u_dut.store_offset_q;
+  assign unit_store_index  = u_dut.store_index_q;
+  assign unit_bypass       = u_dut.bypass_q;
+  assign unit_write_active = u_dut.write_active_q;
+  assign unit_write_row    = u_dut.write_row_q;
+  assign unit_write_index  = u_dut.write_index_q;
+  assign unit_fetch        = u_dut.fetch_q;
+  assign unit_free         = u_dut.free_q;
+  assign unit_read_active  = u_dut.read_active_q;
+  assign unit_read_row     = u_dut.read_row_q;
+  assign unit_read_index   = u_dut.read_index_q;
+  assign unit_capture      = u_dut.capture_q;
+  assign unit_capture_row  = u_dut.capture_row_q;
+  assign unit_stage_valid  = u_dut.stage_valid_q;
+  assign unit_ram_out      = u_dut.ram_rdata[SEQ_W-1:0];
+
+  always_comb begin
+    for (int row = 0; row < ROWS - 1; row++) begin
+      unit_stage_tag[row] = u_dut.stage_q[row][SEQ_W-1:0];
+    end
+    for (int addr = 0; addr < RAM_DEPTH; addr++) begin
+      unit_ram_tag[addr] = u_dut.u_ram.tag_q[addr];
+    end
+  end
+
+  // ===========================================================================
   // Harness state
   // ===========================================================================
   logic                   up_take;
@@ -173,10 +244,10 @@ module pyl_fv_rx_tracker
                       & (seq_t'(watch_offset + SEQ_HALF) <= ack_step);
 
   // RAM ports of the unit
-  assign write_index = u_dut.ram_waddr[ROW_IDX_W+:WIN_IDX_W];
-  assign write_row = u_dut.ram_waddr[ROW_IDX_W-1:0];
-  assign write_first = u_dut.ram_we & (write_row == '0);
-  assign read_index = u_dut.ram_raddr[ROW_IDX_W+:WIN_IDX_W];
+  assign write_index = unit_ram_waddr[ROW_IDX_W+:WIN_IDX_W];
+  assign write_row = unit_ram_waddr[ROW_IDX_W-1:0];
+  assign write_first = unit_ram_we & (write_row == '0);
+  assign read_index = unit_ram_raddr[ROW_IDX_W+:WIN_IDX_W];
   assign free_index = done_q[WIN_IDX_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -201,7 +272,7 @@ module pyl_fv_rx_tracker
       end
       restart_q     <= restart_i;
       ack_q         <= ack_seq;
-      wrote_q       <= u_dut.ram_we & ~restart_i;
+      wrote_q       <= unit_ram_we & ~restart_i;
       wrote_index_q <= write_index;
       wrote_row_q   <= write_row;
 
@@ -265,6 +336,157 @@ module pyl_fv_rx_tracker
   end
 
   // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  // Sequence numbers acknowledged since restart, up to half the space
+  seq_t acked_q;
+  seq_t acked_now;
+
+  always_comb begin
+    acked_now = acked_q;
+    if (!restart_q) begin
+      acked_now = (seq_t'(SEQ_HALF - acked_q) <= ack_step) ? SEQ_HALF : seq_t'(acked_q + ack_step);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acked_q <= '0;
+    end else if (restart_i) begin
+      acked_q <= '0;
+    end else begin
+      acked_q <= acked_now;
+    end
+  end
+
+  // Entries owed to the unpacker sit behind the base, received ones ahead of it
+  seq_t                       behind;
+  win_count_t                 first_gap;
+  seq_t       [   WINDOW-1:0] entry_seq;
+  logic       [   WINDOW-1:0] held_expect;
+  logic       [   WINDOW-1:0] room;
+  logic       [RAM_DEPTH-1:0] tag_wrong;
+  logic       [     ROWS-2:0] stage_wrong;
+  seq_t                       watch_ahead;
+
+  assign behind = unit_base - unit_free;
+  assign watch_ahead = watch_q - unit_base;
+
+  // Offsets ahead of the base that no owed entry blocks, and the first not received
+  always_comb begin
+    first_gap = win_count_t'(WINDOW);
+    for (int offset = WINDOW - 1; offset >= 0; offset--) begin
+      room[offset] = seq_t'(offset) < seq_t'(seq_t'(WINDOW) - behind);
+      if (!unit_rcvd[offset]) begin
+        first_gap = win_count_t'(offset);
+      end
+    end
+  end
+
+  // Each entry holds the one number from the oldest owed onwards that maps to it
+  always_comb begin
+    for (int index = 0; index < WINDOW; index++) begin
+      entry_seq[index] = unit_free
+                       + seq_t'(win_idx_t'(win_idx_t'(index) - unit_free[WIN_IDX_W-1:0]));
+      held_expect[index] = (seq_t'(entry_seq[index] - unit_free) < behind)
+                         || unit_rcvd[win_idx_t'(entry_seq[index] - unit_base)];
+    end
+  end
+
+  // Rows of held entries carry their tag, except those still to be written
+  always_comb begin
+    for (int addr = 0; addr < RAM_DEPTH; addr++) begin
+      win_idx_t index;
+      row_idx_t row;
+      index = win_idx_t'(addr / ROWS);
+      row = row_idx_t'(addr % ROWS);
+      tag_wrong[addr] = (unit_held[index] || (unit_store && (unit_store_index == index)))
+                      && !(unit_write_active && (unit_write_index == index)
+                           && (row >= unit_write_row))
+                      && (unit_ram_tag[addr] != entry_seq[index]);
+    end
+    for (int row = 0; row < ROWS - 1; row++) begin
+      stage_wrong[row] = (unit_stage_valid
+                          || (unit_read_active && ((row + 2) <= int'(unit_read_row))))
+                       && (unit_stage_tag[row] != seq_t'(unit_fetch - 1'b1));
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // Window and hand-off counts
+      ai_ack_base : assert (unit_base == seq_t'(ack_seq + 1'b1));
+      ai_behind : assert ((behind <= seq_t'(WINDOW)) && (behind <= acked_now));
+      ai_fetch : assert (seq_t'(unit_base - unit_fetch) <= behind);
+      ai_hand :
+      assert (hand_q == seq_t'(unit_fetch + seq_t'(unit_bypass)
+                               - seq_t'(unit_read_active || unit_stage_valid)));
+      ai_hand_free : assert (!(unit_read_active || unit_stage_valid) || (unit_fetch != unit_free));
+      ai_owed : assert (owed_q == count_t'(seq_t'(hand_q - unit_free)));
+      ai_done : assert (done_q == unit_free);
+      ai_credit : assert (credit == unit_free[CREDIT_W-1:0]);
+
+      // Buffer entries and the harness's view of them
+      ai_held : assert (unit_held == held_expect);
+      ai_room : assert ((unit_rcvd & ~room) == '0);
+      ai_busy :
+      assert (busy_q == (unit_held | (unit_store ? (WINDOW'(1) << unit_store_index) : '0)));
+
+      // ACK steps only after a store and over the received run
+      ai_run : assert (!unit_run_valid || (unit_run_len == first_gap));
+      ai_quiet :
+      assert ((gap_q != GAP_W'(GAP - 1)) || !(unit_store || unit_rcvd[0] || unit_write_active));
+      ai_run_gap : assert ((gap_q != GAP_W'(GAP - 2)) || unit_run_valid);
+      ai_first_gap : assert (!unit_rcvd[0] || (gap_q != '0));
+
+      // Registered verdict and its row writes
+      ai_store :
+      assert (!unit_store || ((gap_q == '0) && unit_write_active
+                              && (unit_write_row == row_idx_t'(1))
+                              && (unit_write_index == unit_store_index)
+                              && (unit_store_index
+                                  == win_idx_t'(unit_base + seq_t'(unit_store_offset)))
+                              && room[unit_store_offset] && !unit_rcvd[unit_store_offset]));
+      ai_write :
+      assert (!unit_write_active || ((unit_write_row != '0)
+                                     && (gap_q == GAP_W'(unit_write_row - 1'b1))
+                                     && wrote_q && (wrote_index_q == unit_write_index)
+                                     && (wrote_row_q == row_idx_t'(unit_write_row - 1'b1))));
+      ai_bypass :
+      assert (!unit_bypass || (!unit_read_active && !unit_stage_valid && (unit_fetch == unit_base)
+                               && unit_store && (unit_store_offset == '0)));
+
+      // Buffer reads and the staged rows
+      ai_read :
+      assert (!unit_read_active || ((unit_read_row != '0) && !unit_stage_valid
+                                    && (unit_read_index == win_idx_t'(unit_fetch - 1'b1))
+                                    && unit_capture
+                                    && (unit_capture_row == row_idx_t'(unit_read_row - 1'b1))
+                                    && (unit_ram_out == seq_t'(unit_fetch - 1'b1))
+                                    && !(unit_write_active && (unit_write_index == unit_read_index)
+                                         && (unit_read_row >= unit_write_row))));
+      ai_capture : assert (!unit_capture || unit_read_active);
+      ai_stage : assert (!unit_stage_valid || (unit_ram_out == hand_q));
+      ai_stage_rows : assert (stage_wrong == '0);
+      ai_tags : assert (tag_wrong == '0);
+
+      // The watched number is known as received while the ACK is within half a space of it
+      ai_acked : assert (acked_q <= SEQ_HALF);
+      ai_acked_start :
+      assert (restart_q || (acked_q == SEQ_HALF) || (seq_t'(ack_q + 1'b1) == acked_q));
+      ai_got_acked : assert (!(seq_t'(ack_seq - watch_q) < acked_now) || got_q);
+      ai_got_rcvd :
+      assert (!((watch_ahead < seq_t'(WINDOW)) && unit_rcvd[watch_ahead[WIN_IDX_W-1:0]]) || got_q);
+      ai_got_store : assert (!(unit_store && (watch_ahead == seq_t'(unit_store_offset))) || got_q);
+      ai_handed_ack :
+      assert (!handed_q || (!restart_q && (seq_t'(ack_q - watch_q + 1'b1) <= SEQ_HALF)));
+      ai_handed_hand :
+      assert (!handed_q || (seq_t'(hand_q - watch_q - 1'b1) <= seq_t'(ack_seq - watch_q + 1'b1)));
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
   always_comb begin
@@ -289,15 +511,16 @@ module pyl_fv_rx_tracker
       // A held entry is neither overwritten nor read once freed
       ap_write_free : assert (!write_first || !busy_q[write_index]);
       ap_write_rows :
-      assert (!u_dut.ram_we || write_first
+      assert (!unit_ram_we || write_first
                               || (wrote_q && (write_index == wrote_index_q)
                                   && (write_row == row_idx_t'(wrote_row_q + 1'b1))));
-      ap_read_held : assert (!u_dut.ram_re || busy_q[read_index]);
+      ap_read_held : assert (!unit_ram_re || busy_q[read_index]);
 
       // Reached cases
-      cp_hand_buffered : cover (up_take && u_dut.stage_valid_q);
+      cp_hand_buffered : cover (up_take && unit_stage_valid);
       cp_ack_run : cover (!restart_q && (ack_step > seq_t'(1)));
       cp_all_owed : cover (owed_q == count_t'(WINDOW));
+      cp_wrap_full : cover ((owed_q == count_t'(WINDOW)) && (seq_t'(hand_q - 1'b1) < done_q));
     end
   end
 

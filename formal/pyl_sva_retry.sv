@@ -208,6 +208,7 @@ module pyl_sva_retry
   // Reached cases
   `PYL_COVER(cp_nak_behind, watch_q && vis_retx && (hdr.seq == watch_seq_q) && (ahead_q != '0))
   `PYL_COVER(cp_window_full, unacked == count_t'(WINDOW))
+  `PYL_COVER(cp_wrap_full, vis_new && (unacked == count_t'(WINDOW)) && (hdr.seq < oldest_q))
   `PYL_COVER(cp_last_credit,
              vis_new && (credit_t'(sent_q - returned_last_q) == credit_t'(CREDITS_INIT - 1)))
 

@@ -176,6 +176,7 @@ module pyl_sva_rx_tracker
   `PYL_COVER(cp_hand_buffered, up_take && (up_seq_i != flit_i.hdr.seq))
   `PYL_COVER(cp_ack_run, !restart_q && (ack_step > seq_t'(1)))
   `PYL_COVER(cp_all_owed, owed_q == count_t'(WINDOW))
+  `PYL_COVER(cp_wrap_full, (owed_q == count_t'(WINDOW)) && (seq_t'(hand_q - 1'b1) < done_q))
 
 endmodule
 
