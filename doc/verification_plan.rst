@@ -133,14 +133,57 @@ toggle coverage are not measured. The target fails below 90% of either after
 the exclusions of ``dv/coverage_waivers.txt`` (each with its reason), or when a
 ``PYL_COVER`` point of the RTL is never hit.
 
-``make formal`` runs SymbiYosys on the retry controller and the tracker, at the
-shipped size and at a reduced size (a window of four flits over sixteen
-sequence numbers, credits modulo eight). Every proof is bounded, because
-induction did not close; each task states its depth in ``formal/*.sby``
-(12 to 38 cycles). The properties are in-order hand-off, nothing handed twice,
-no held entry overwritten, credit and window bounds, consecutive sequence
-numbers, retirement only by an ACK, and retransmission of a NAKed flit within
-a bound. The same properties are written as concurrent SVA in
+``make formal`` runs SymbiYosys on the retry controller and the tracker. The
+properties are in-order hand-off, nothing handed twice, no held entry
+overwritten, credit and window bounds, consecutive sequence numbers,
+retirement only by an ACK, and retransmission of a NAKed flit within a bound.
+At a reduced size (a window of four flits over sixteen sequence numbers,
+credits modulo eight) they are proved unbounded by k-induction, together with
+invariants on the state of each unit that make them inductive. The proof RAMs
+keep only the sequence and type fields, which is all the properties read. At
+the shipped size the proofs are bounded. ``make formal-deep``, which is not
+run in CI, covers a sequence wrap with the window full and checks the reduced
+size to 80 cycles with the proved invariants assumed. A task that fails, is
+undecided or times out fails the target. The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 14 22 26
+
+   * - Check
+     - Size
+     - Engine
+     - Result
+   * - Retry window, credit, sequence, retirement and NAK bound
+     - reduced
+     - smtbmc, k-induction
+     - unbounded
+   * - Retry properties with backward credit counts allowed
+     - reduced
+     - smtbmc, k-induction
+     - unbounded
+   * - Tracker hand-off, ACK, credit and buffer ownership
+     - reduced
+     - smtbmc, k-induction
+     - unbounded
+   * - Every property of both units
+     - shipped
+     - abc bmc3
+     - 17 cycles (retry), 19 cycles (tracker)
+   * - Sequence wrap with the window full (``make formal-deep``)
+     - reduced
+     - smtbmc, cover
+     - reached at cycle 66 in both units
+   * - Every property of both units (``make formal-deep``)
+     - reduced
+     - abc bmc3
+     - 80 cycles
+
+The shipped size is not proved unbounded. Induction with the same invariants
+ran for 18 minutes on the retry controller without an answer, and the bounded
+runs at that size reach no sequence wrap. The NAK bound holds under the
+assumption that no other NAK, replay timeout or retrain replay arrives while
+the NAKed flit waits. The same properties are written as concurrent SVA in
 ``formal/pyl_sva_*.sv``, which are bound into the unit, peer and top-level
 benches.
 
