@@ -170,7 +170,7 @@ module pyl_sva_retry
       if (nak_live && !restart_i) begin
         watch_q <= 1'b1;
         watch_seq_q <= nak_seq_i;
-        ahead_q     <= retire ? start_count_t'(nak_seq_i - ack_seq_i - 1'b1)
+        ahead_q     <= retire ? start_count_t'(seq_t'(nak_seq_i - ack_seq_i - 1'b1))
                               : start_count_t'(nak_delta);
         starts_q <= '0;
       end
@@ -208,6 +208,7 @@ module pyl_sva_retry
   // Reached cases
   `PYL_COVER(cp_nak_behind, watch_q && vis_retx && (hdr.seq == watch_seq_q) && (ahead_q != '0))
   `PYL_COVER(cp_window_full, unacked == count_t'(WINDOW))
+  `PYL_COVER(cp_wrap_full, vis_new && (unacked == count_t'(WINDOW)) && (hdr.seq < oldest_q))
   `PYL_COVER(cp_last_credit,
              vis_new && (credit_t'(sent_q - returned_last_q) == credit_t'(CREDITS_INIT - 1)))
 
