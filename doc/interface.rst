@@ -1050,8 +1050,12 @@ Each error is handled as follows.
 A reset of this end clears every register, counter and buffer. While
 ``rst_ni`` is low no port accepts a transfer (section 2). After release the end
 enters QUIET (section 8.2), and an APB access in the first cycle after release
-completes normally. Messages not yet acknowledged by the peer, and messages in
-the receive buffer, are lost.
+completes normally. An APB transfer whose setup phase fell in reset
+(``psel_i`` already high when ``rst_ni`` rises) is decoded in the first cycle
+after release, which is then a wait state with ``pready_o`` low, and it
+completes in the next cycle with the read data and ``pslverr_o`` of its
+address. Messages not yet acknowledged by the peer, and messages in the
+receive buffer, are lost.
 
 The peer, if up, sees an init flit with the seen bit clear and restarts
 (section 8.3): it ends a partly delivered message with an abort beat, discards

@@ -78,7 +78,8 @@ module pyl_regs
   // ===========================================================================
   // Registers
   // ===========================================================================
-  logic                    pready_q;
+  logic                    decoded_q;
+  logic                    decoded_d;
   logic   [           1:0] target_width_q;
   logic   [           1:0] target_width_d;
   logic                    target_width_wr_q;
@@ -111,7 +112,6 @@ module pyl_regs
   logic                    write;
   logic                    mapped;
   logic                    read_only;
-  logic                    sample;
   logic                    is_counter;
   logic   [           4:0] counter_index;
   logic   [APB_DATA_W-1:0] strobe_mask;
@@ -123,7 +123,7 @@ module pyl_regs
   assign unused_inputs = ^{pprot_i, paddr_i[1:0]};
 
   assign word          = paddr_i[APB_ADDR_W-1:2];
-  assign access        = psel_i && penable_i && pready_q;
+  assign access        = psel_i && penable_i && decoded_q;
   assign counter_index = word[4:0];
   assign is_counter    = word[WORD_W-1:5] == W_COUNTER[WORD_W-1:5] && counter_index < 5'(COUNTERS);
   assign mapped        = word <= W_QUIET || is_counter;
@@ -252,7 +252,6 @@ module pyl_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pready_q          <= 1'b0;
       target_width_q    <= DEF_TARGET_WIDTH;
       target_width_wr_q <= 1'b0;
       standby_en_q      <= 1'b1;
@@ -274,7 +273,6 @@ module pyl_regs
         counter_q[counter] <= '0;
       end
     end else begin
-      pready_q          <= 1'b1;
       target_width_q    <= target_width_d;
       target_width_wr_q <= target_width_wr_d;
       standby_en_q      <= standby_en_d;
@@ -324,28 +322,30 @@ module pyl_regs
     endcase
   end
 
-  // Address and direction are stable from the setup phase, so the read data and the error are
-  // taken there and presented from registers in the access phase. The wait state after reset
-  // samples again.
-  assign sample = psel_i && !(penable_i && pready_q);
+  // Read data and error are decoded in every selected cycle that does not complete an access
+  // and presented from registers, with PREADY, in the next. A compliant access is decoded in its
+  // setup phase. One whose setup phase fell in reset gets one wait state.
+  assign decoded_d = psel_i && !(penable_i && decoded_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_q  <= '0;
-      slverr_q <= 1'b0;
+      decoded_q <= 1'b0;
+      rdata_q   <= '0;
+      slverr_q  <= 1'b0;
     end else begin
-      rdata_q  <= (sample && !pwrite_i) ? rdata : '0;
-      slverr_q <= sample && (!mapped || (pwrite_i && read_only));
+      decoded_q <= decoded_d;
+      rdata_q   <= (decoded_d && !pwrite_i) ? rdata : '0;
+      slverr_q  <= decoded_d && (!mapped || (pwrite_i && read_only));
     end
   end
 
   assign prdata_o = rdata_q;
-  assign pready_o = pready_q;
+  assign pready_o = decoded_q;
   assign pslverr_o = slverr_q;
   assign irq_o = irq_q;
 
-  // The write pulses must clear before the clock stops
-  assign busy_o = !pready_q || target_width_wr_q || wake_q;
+  // The write pulses and a decode left by a dropped PSEL must clear before the clock stops
+  assign busy_o = decoded_q || target_width_wr_q || wake_q;
 
   assign cfg_o = '{
           target_width: width_e'(target_width_q),
@@ -372,6 +372,7 @@ module pyl_regs
   `PYL_ASSERT(a_access_stable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i))
   `PYL_ASSERT(a_width_legal, target_width_q != 2'd3)
   `PYL_ASSERT(a_width_wr_pulse, target_width_wr_q |-> $past(write && word == W_CTRL) && busy_o)
+  `PYL_ASSERT(a_ready_decoded, pready_o |-> $past(psel_i))
   `PYL_ASSERT(a_wake_pulse, wake_q |-> $past(write && word == W_CTRL) && busy_o)
   `PYL_ASSERT_KNOWN(a_prdata_known, psel_i && penable_i && !pwrite_i ? prdata_o : '0)
   `PYL_ASSERT_KNOWN(a_irq_known, irq_o)

@@ -316,8 +316,8 @@ module tb_regs;
   // ===========================================================================
   // APB master
   // ===========================================================================
-  // The expected read data is what the register holds in the setup phase, or in the wait
-  // state that follows a reset
+  // The expected read data is what the register holds in the setup phase. Every access takes
+  // exactly one access phase.
   task automatic apb_access(input logic [11:0] addr, input logic write, input logic [31:0] data,
                             input logic [3:0] strb, output logic [31:0] rdata, output logic err,
                             output logic [31:0] expected);
@@ -333,11 +333,7 @@ module tb_regs;
     @(negedge clk);
     penable = 1'b1;
     #1;
-    while (!pready) begin
-      expected = expected_read(addr);
-      @(negedge clk);
-      #1;
-    end
+    if (!pready) fail($sformatf("wait state in the access phase at 0x%03h", addr));
     rdata = prdata;
     err   = pslverr;
     @(negedge clk);
@@ -688,6 +684,53 @@ module tb_regs;
     check_all();
   endtask
 
+  // An access whose setup phase fell in reset is decoded after release, with one wait state
+  task automatic span_reset(logic [11:0] addr, logic write, logic [31:0] data,
+                            output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? 4'hf : 4'h0;
+    repeat (2) @(negedge clk);
+    penable = 1'b1;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    if (pready) fail($sformatf("pready high in the first cycle after reset at 0x%03h", addr));
+    @(negedge clk);
+    #1;
+    if (!pready) fail($sformatf("more than one wait state after reset at 0x%03h", addr));
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic test_reset_span();
+    logic [31:0] rdata;
+    logic        err;
+    span_reset(A_ID, 1'b0, '0, rdata, err);
+    if (rdata !== 32'h504c_4c01 || err !== 1'b0)
+      fail($sformatf("ID across reset: 0x%08h, pslverr %b", rdata, err));
+    apb_check(A_ID);
+    span_reset(UNMAPPED[0], 1'b0, '0, rdata, err);
+    if (err !== 1'b1) fail("no pslverr on an unmapped read across reset");
+    apb_check(A_STATUS);
+    span_reset(A_HOLD, 1'b1, 32'h66, rdata, err);
+    if (err !== 1'b0) fail("pslverr on a write across reset");
+    apb_check(A_HOLD);
+    if (exp_rw[2] != 32'h66) fail("model missed the write across reset");
+    span_reset(A_ID, 1'b1, 32'h0, rdata, err);
+    if (err !== 1'b1) fail("no pslverr on an ID write across reset");
+    check_all();
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -720,18 +763,19 @@ module tb_regs;
     apply_reset(5);
 
     unique case (test_name)
-      "regs_reset":  test_reset_values();
-      "regs_rw":     test_read_write();
-      "regs_slverr": test_slverr();
+      "regs_reset":      test_reset_values();
+      "regs_rw":         test_read_write();
+      "regs_slverr":     test_slverr();
       "regs_counters": begin
         test_counter_write_increment();
         test_counters();
       end
-      "regs_irq":    test_irq();
-      "regs_ctrl":   test_target_width();
-      "regs_first":  test_first_cycle();
-      "regs_wake":   test_wake();
-      "regs_sample": test_sample();
+      "regs_irq":        test_irq();
+      "regs_ctrl":       test_target_width();
+      "regs_first":      test_first_cycle();
+      "regs_wake":       test_wake();
+      "regs_sample":     test_sample();
+      "regs_reset_span": test_reset_span();
       default: begin
         test_reset_values();
         test_read_write();
@@ -743,6 +787,7 @@ module tb_regs;
         test_wake();
         test_sample();
         test_first_cycle();
+        test_reset_span();
       end
     endcase
     repeat (5) @(negedge clk);
