@@ -817,9 +817,10 @@ The registers are listed below. Reset values are hexadecimal.
        [15:8] LANE_EN, [23:16] LANE_READY, [24] EIDLE_REQ, [25] EIDLE_ACK,
        [26] WIDTH_BUSY (set in the cycle after any write of a
        ``CTRL.TARGET_WIDTH`` that differs from the width in force, and held
-       while that write waits, including in standby, while its negotiation is
-       in progress and until the negotiated width is in force; clear again
-       when a narrower request from the peer discards the write),
+       while that write waits, including in standby and before link-up,
+       while its negotiation is in progress and until the negotiated width
+       is in force; clear again when a narrower request from the peer
+       discards the write),
        [27] REPLAY_EMPTY, [28] RXBUF_EMPTY. Widths are coded as
        in CTRL.
    * - 0x00C
@@ -1206,7 +1207,9 @@ direction of the data.
      - Configuration (``cfg_t``), including a one-cycle pulse on every legal
        write of the target width and on every write of 1 to ``CTRL.WAKE``;
        status (``status_t``, registered in the manager) and counter events
-       (``events_t``) come back
+       (``events_t``) come back. The width busy bit of ``status_t`` covers a
+       write of another width from the cycle after its pulse, and the register
+       unit sets ``STATUS.WIDTH_BUSY`` itself in the pulse cycle.
 
 15.3 Memories
 -------------

@@ -85,6 +85,8 @@ module pyl_pwr_mgr_width
   logic       start_d;
   logic       ack_seen_q;
   logic       ack_seen_d;
+  logic       wait_up_q;
+  logic       wait_up_d;
 
   logic       rx_req;
   logic       rx_ack;
@@ -101,7 +103,7 @@ module pyl_pwr_mgr_width
   logic       rsp_lanes_ready;
   logic       ack_in_header;
   logic       timeout;
-  logic       start_change;
+  logic       change_waiting;
 
   // ===========================================================================
   // Message decode
@@ -125,8 +127,10 @@ module pyl_pwr_mgr_width
 
   assign complete = rx_ack && outstanding && rx_width == req_width_q && rx_tag == req_tag_q;
 
-  // A write of the width in force starts nothing, so it leaves the idle count running
-  assign start_change = start_q && target_width_i != tx_width_q;
+  // A write waits from its pulse until a request goes out, across standby and until link-up.
+  // One of the width in force starts nothing, so it leaves the idle count running.
+  assign change_waiting = (target_width_wr_i || start_q || wait_up_q)
+                       && target_width_i != tx_width_q;
 
   assign req_lanes_ready = (lane_ready_i & width_lanes(req_width_q)) == width_lanes(req_width_q);
   assign rsp_lanes_ready = (lane_ready_i & width_lanes(rsp_width_q)) == width_lanes(rsp_width_q);
@@ -164,6 +168,7 @@ module pyl_pwr_mgr_width
     tx_width_d     = tx_width_q;
     start_d        = start_q;
     ack_seen_d     = ack_seen_q;
+    wait_up_d      = wait_up_q;
 
     // Initiator, a repeat keeps its tag
     unique case (ini_state_q)
@@ -248,8 +253,13 @@ module pyl_pwr_mgr_width
     end
     if (link_up_event_i || target_width_wr_i) start_d = 1'b1;
 
-    // Link down, the first request after link-up carries tag 0
+    // The link-up start takes over a write that waited for the link
+    if (link_up_event_i) wait_up_d = 1'b0;
+
+    // Link down, the first request after link-up carries tag 0. A write not yet in force is
+    // negotiated after link-up, so it keeps the width busy until then.
     if (!link_up_i) begin
+      wait_up_d   = wait_up_q || target_width_wr_i || start_q || outstanding;
       ini_state_d = INI_IDLE;
       rsp_state_d = RSP_IDLE;
       req_tag_d   = 1'b1;
@@ -276,6 +286,7 @@ module pyl_pwr_mgr_width
       tx_width_q     <= WIDTH_X2;
       start_q        <= 1'b0;
       ack_seen_q     <= 1'b0;
+      wait_up_q      <= 1'b0;
     end else begin
       ini_state_q    <= ini_state_d;
       rsp_state_q    <= rsp_state_d;
@@ -290,6 +301,7 @@ module pyl_pwr_mgr_width
       tx_width_q     <= tx_width_d;
       start_q        <= start_d;
       ack_seen_q     <= ack_seen_d;
+      wait_up_q      <= wait_up_d;
     end
   end
 
@@ -301,7 +313,7 @@ module pyl_pwr_mgr_width
   assign ack_valid_o = rsp_state_q == RSP_SEND;
   assign ack_code_o  = pmsg_ack(rsp_width_q, rsp_tag_q);
   assign tx_width_o  = tx_width_q;
-  assign busy_o      = outstanding || rsp_state_q != RSP_IDLE || start_change;
+  assign busy_o      = outstanding || rsp_state_q != RSP_IDLE || change_waiting;
 
   always_comb begin
     lanes_o = '0;
@@ -328,5 +340,6 @@ module pyl_pwr_mgr_width
   `PYL_COVER(c_stale_ack, rx_ack && !complete)
   `PYL_COVER(c_held_issued, complete && held_q)
   `PYL_COVER(c_timeout_repeat, timeout)
+  `PYL_COVER(c_write_waits_link, wait_up_q && !link_up_i && change_waiting)
 
 endmodule

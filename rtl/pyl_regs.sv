@@ -84,6 +84,8 @@ module pyl_regs
   logic   [           1:0] target_width_d;
   logic                    target_width_wr_q;
   logic                    target_width_wr_d;
+  logic                    width_pending_q;
+  logic                    width_pending_d;
   logic                    standby_en_q;
   logic                    standby_en_d;
   logic                    wake_q;
@@ -187,6 +189,7 @@ module pyl_regs
   always_comb begin
     target_width_d    = target_width_q;
     target_width_wr_d = 1'b0;
+    width_pending_d   = 1'b0;
     standby_en_d      = standby_en_q;
     wake_d            = 1'b0;
     irq_enable_d      = irq_enable_q;
@@ -195,11 +198,13 @@ module pyl_regs
     ack_flits_d       = ack_flits_q;
     timer_d           = timer_q;
 
-    // Control, a width of 3 is ignored
+    // Control, a width of 3 is ignored. STATUS lags the manager by a cycle, so a new width shows
+    // as busy here while its pulse is in flight, and in the manager's status from then on.
     if (write && word == W_CTRL) begin
       if (pstrb_i[0] && pwdata_i[1:0] != 2'd3) begin
         target_width_d    = pwdata_i[1:0];
         target_width_wr_d = 1'b1;
+        width_pending_d   = pwdata_i[1:0] != status_i.tx_width || status_i.width_busy;
       end
       if (pstrb_i[1]) begin
         standby_en_d = pwdata_i[8];
@@ -254,6 +259,7 @@ module pyl_regs
     if (!rst_ni) begin
       target_width_q    <= DEF_TARGET_WIDTH;
       target_width_wr_q <= 1'b0;
+      width_pending_q   <= 1'b0;
       standby_en_q      <= 1'b1;
       wake_q            <= 1'b0;
       irq_status_q      <= '0;
@@ -275,6 +281,7 @@ module pyl_regs
     end else begin
       target_width_q    <= target_width_d;
       target_width_wr_q <= target_width_wr_d;
+      width_pending_q   <= width_pending_d;
       standby_en_q      <= standby_en_d;
       wake_q            <= wake_d;
       irq_status_q      <= irq_status_d;
@@ -303,7 +310,7 @@ module pyl_regs
         rdata[23:16] = status_i.lane_ready;
         rdata[24]    = status_i.eidle_req;
         rdata[25]    = status_i.eidle_ack;
-        rdata[26]    = status_i.width_busy;
+        rdata[26]    = status_i.width_busy || width_pending_q;
         rdata[27]    = status_i.replay_empty;
         rdata[28]    = status_i.rxbuf_empty;
       end
@@ -345,7 +352,7 @@ module pyl_regs
   assign irq_o = irq_q;
 
   // The write pulses and a decode left by a dropped PSEL must clear before the clock stops
-  assign busy_o = decoded_q || target_width_wr_q || wake_q;
+  assign busy_o = decoded_q || target_width_wr_q || width_pending_q || wake_q;
 
   assign cfg_o = '{
           target_width: width_e'(target_width_q),
@@ -372,6 +379,7 @@ module pyl_regs
   `PYL_ASSERT(a_access_stable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i))
   `PYL_ASSERT(a_width_legal, target_width_q != 2'd3)
   `PYL_ASSERT(a_width_wr_pulse, target_width_wr_q |-> $past(write && word == W_CTRL) && busy_o)
+  `PYL_ASSERT(a_width_pending_pulse, width_pending_q |-> target_width_wr_q)
   `PYL_ASSERT(a_ready_decoded, pready_o |-> $past(psel_i))
   `PYL_ASSERT(a_wake_pulse, wake_q |-> $past(write && word == W_CTRL) && busy_o)
   `PYL_ASSERT_KNOWN(a_prdata_known, psel_i && penable_i && !pwrite_i ? prdata_o : '0)

@@ -52,7 +52,7 @@
 #define PYL_WIDTH_X4                1u
 #define PYL_WIDTH_X8                2u
 
-/* STATUS */
+/* STATUS, WIDTH_BUSY set from the read after a new TARGET_WIDTH until it is in force */
 #define PYL_STATUS_LINK_STATE_SHIFT   0u
 #define PYL_STATUS_LINK_STATE_MASK    0x00000007u
 #define PYL_STATUS_TX_WIDTH_SHIFT     4u

@@ -87,12 +87,70 @@ module tb_pwr_mgr;
   logic                    ev_replay     [ENDS];
   logic                    ev_credit_req [ENDS];
   logic                    ev_link_up    [ENDS];
+  cfg_t                    cfg_in        [ENDS];
+
+  // ===========================================================================
+  // Register unit of end 0, on its own clock gate as in the link
+  // ===========================================================================
+  logic                    use_regs;
+  logic                    regs_clk;
+  logic                    regs_busy;
+  logic       [      11:0] paddr;
+  logic                    psel;
+  logic                    penable;
+  logic                    pwrite;
+  logic       [      31:0] pwdata;
+  logic       [       3:0] pstrb;
+  logic       [      31:0] prdata;
+  logic                    pready;
+  logic                    pslverr;
+  cfg_t                    regs_cfg;
+  logic                    regs_irq;
+
+  pyl_clk_gate u_regs_gate (
+      .clk_i    (clk),
+      .en_i     (regs_busy | psel | ~rst_n[0]),
+      .test_en_i(1'b0),
+      .gclk_o   (regs_clk)
+  );
+
+  pyl_regs u_regs (
+      .clk_i    (regs_clk),
+      .rst_ni   (rst_n[0]),
+      .paddr_i  (paddr),
+      .psel_i   (psel),
+      .penable_i(penable),
+      .pwrite_i (pwrite),
+      .pwdata_i (pwdata),
+      .pstrb_i  (pstrb),
+      .pprot_i  (3'b000),
+      .prdata_o (prdata),
+      .pready_o (pready),
+      .pslverr_o(pslverr),
+      .cfg_o    (regs_cfg),
+      .status_i (status[0]),
+      .events_i ('0),
+      .irq_o    (regs_irq),
+      .busy_o   (regs_busy)
+  );
+
+  // End 0 takes its control fields from the register unit when a test uses it
+  always_comb begin
+    cfg_in[0] = cfg[0];
+    cfg_in[1] = cfg[1];
+    if (use_regs) begin
+      cfg_in[0].target_width    = regs_cfg.target_width;
+      cfg_in[0].target_width_wr = regs_cfg.target_width_wr;
+      cfg_in[0].standby_en      = regs_cfg.standby_en;
+      cfg_in[0].wake            = regs_cfg.wake;
+    end
+  end
 
   for (genvar e = 0; e < ENDS; e++) begin : g_end
     pyl_pwr_mgr u_mgr (
         .clk_i                 (clk),
         .rst_ni                (rst_n[e]),
-        .cfg_i                 (cfg[e]),
+        .cfg_i                 (cfg_in[e]),
         .rx_valid_i            (rx_valid[e]),
         .rx_good_i             (rx_good[e]),
         .rx_hdr_i              (rx_hdr[e]),
@@ -476,9 +534,9 @@ module tb_pwr_mgr;
     past[e].rxbuf_empty = rxbuf_empty[e];
     past[e].enc_en = enc_en[e];
     past[e].lane_tx_valid = lane_tx_valid[e];
-    past[e].idle_inputs = cfg[e].standby_en && packer_empty[e] && !axis_tvalid[e]
+    past[e].idle_inputs = cfg_in[e].standby_en && packer_empty[e] && !axis_tvalid[e]
         && replay_empty[e] && rxbuf_empty[e] && unpacker_empty[e] && lctrl_idle[e]
-        && !rx_activity[e] && !pmsg_valid[e] && !cfg[e].wake;
+        && !rx_activity[e] && !pmsg_valid[e] && !cfg_in[e].wake;
   endtask
 
   task automatic check_end(int e);
@@ -588,6 +646,35 @@ module tb_pwr_mgr;
     cfg[e].wake <= 1'b1;
     tick();
     cfg[e].wake <= 1'b0;
+  endtask
+
+  // APB access to the register unit of end 0, exactly one access phase, back to back
+  task automatic apb_access(logic [11:0] addr, logic write, logic [31:0] data, logic [3:0] strb,
+                            output logic [31:0] rdata);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? strb : 4'h0;
+    tick();
+    penable = 1'b1;
+    if (!pready) fail($sformatf("wait state at 0x%03h", addr));
+    if (pslverr) fail($sformatf("pslverr at 0x%03h", addr));
+    rdata = prdata;
+    tick();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] rdata;
+    apb_access(addr, 1'b1, data, strb, rdata);
+  endtask
+
+  task automatic apb_read(logic [11:0] addr, output logic [31:0] rdata);
+    apb_access(addr, 1'b0, '0, '0, rdata);
   endtask
 
   task automatic wait_width(width_e width, int unsigned limit, string what);
@@ -991,6 +1078,120 @@ module tb_pwr_mgr;
     if (n_ack(1, WIDTH_X4) != 0) fail("end 1 answered the wider request");
   endtask
 
+  // STATUS of end 0 read over APB, back to back from the read after a CTRL write. WIDTH_BUSY
+  // must be set in every read until the written width is in force, and clear from then on.
+  localparam logic [11:0] A_CTRL = 12'h004;
+  localparam logic [11:0] A_STATUS = 12'h008;
+  localparam int unsigned STATUS_WIDTH_BUSY = 26;
+
+  task automatic poll_width_busy(width_e width, int unsigned limit, string what);
+    logic        [31:0] value;
+    int unsigned        start;
+    int unsigned        busy_reads;
+    start      = cycle;
+    busy_reads = 0;
+    forever begin
+      apb_read(A_STATUS, value);
+      if (!value[STATUS_WIDTH_BUSY]) break;
+      busy_reads++;
+      if (cycle - start > limit) fail($sformatf("%s: WIDTH_BUSY still set", what));
+    end
+    if (busy_reads == 0) fail($sformatf("%s: WIDTH_BUSY clear in the first read", what));
+    if (value[5:4] != width || tx_width_cur[0] != width)
+      fail($sformatf("%s: WIDTH_BUSY clear at x%0d", what, 2 << value[5:4]));
+    for (int i = 0; i < 8; i++) begin
+      apb_read(A_STATUS, value);
+      if (value[STATUS_WIDTH_BUSY] || value[5:4] != width)
+        fail($sformatf("%s: STATUS %08h after the change", what, value));
+    end
+  endtask
+
+  task automatic test_width_busy();
+    logic        [31:0] value;
+    int unsigned        start;
+    int unsigned        flits_before;
+    int unsigned        x8_before;
+    int unsigned        x4_acks_before;
+    int unsigned        x2_acks_before;
+
+    // Written in the first cycle after reset, the width waits for link-up and its negotiation
+    apb_write(A_CTRL, {30'd0, WIDTH_X4}, 4'h1);
+    poll_width_busy(WIDTH_X4,
+                    quiet_time[1] + 6 * INIT_PERIOD + 8 * CHANNEL_DELAY + 4 * WIDTH_TIMEOUT,
+                    "x4 written before link-up");
+    if (status[1].link_state != LINK_UP || tx_width_cur[1] != WIDTH_X4)
+      fail("end 1 not up at x4 after the crossing at link-up");
+    apb_write(A_CTRL, {30'd0, WIDTH_X8}, 4'h1);
+    poll_width_busy(WIDTH_X8, 4 * WIDTH_TIMEOUT, "x4 to x8 after link-up");
+    traffic[0] <= 1'b1;
+    traffic[1] <= 1'b1;
+    wait_cycles(100);
+
+    // Awake, reads from the cycle after the write and from the one after that
+    apb_write(A_CTRL, {30'd0, WIDTH_X4}, 4'h1);
+    poll_width_busy(WIDTH_X4, 4 * WIDTH_TIMEOUT, "x8 to x4");
+    apb_write(A_CTRL, {30'd0, WIDTH_X8}, 4'h1);
+    tick();
+    poll_width_busy(WIDTH_X8, 4 * WIDTH_TIMEOUT, "x4 to x8");
+    apb_write(A_CTRL, {30'd0, WIDTH_X8}, 4'h1);
+    apb_read(A_STATUS, value);
+    if (value[STATUS_WIDTH_BUSY]) fail("WIDTH_BUSY set by a write of the width in force");
+
+    // In standby the write waits for a wake, and shows all the while
+    traffic[0] <= 1'b0;
+    traffic[1] <= 1'b0;
+    start = cycle;
+    while (!(in_standby[0] && in_standby[1])) begin
+      tick();
+      if (cycle - start > 4 * IDLE_COUNT + 400) fail("ends not in standby");
+    end
+    flits_before = n_flits[0] + n_flits[1];
+    apb_write(A_CTRL, {30'd0, WIDTH_X2}, 4'h1);
+    start = cycle;
+    while (cycle - start < 3 * IDLE_COUNT) begin
+      apb_read(A_STATUS, value);
+      if (!value[STATUS_WIDTH_BUSY] || value[2:0] != LINK_STANDBY || value[5:4] != WIDTH_X8)
+        fail($sformatf("STATUS %08h with a write of x2 held in standby", value));
+    end
+    if (n_flits[0] + n_flits[1] != flits_before) fail("flits sent after a width write in standby");
+    apb_write(A_CTRL, 32'h0000_0300, 4'h2);
+    poll_width_busy(WIDTH_X2, 4 * WIDTH_TIMEOUT, "x8 to x2 after the wake");
+
+    // A write held behind a request for x4 and discarded by the narrower x2 of the peer
+    traffic[0] <= 1'b1;
+    traffic[1] <= 1'b1;
+    apb_write(A_CTRL, {30'd0, WIDTH_X8}, 4'h1);
+    poll_width_busy(WIDTH_X8, 4 * WIDTH_TIMEOUT, "x2 to x8");
+    write_target(1, WIDTH_X8);
+    x8_before      = n_req(0, WIDTH_X8);
+    x4_acks_before = n_ack(1, WIDTH_X4);
+    x2_acks_before = n_ack(0, WIDTH_X2);
+    apb_write(A_CTRL, {30'd0, WIDTH_X4}, 4'h1);
+    start = cycle;
+    while (n_req(0, WIDTH_X4) == 0) begin
+      tick();
+      if (cycle - start > WIDTH_TIMEOUT) fail("no x4 request from end 0");
+    end
+    fork
+      begin
+        apb_write(A_CTRL, {30'd0, WIDTH_X8}, 4'h1);
+        if (n_ack(0, WIDTH_X2) != x2_acks_before) fail("x8 written after end 0 answered x2");
+        poll_width_busy(WIDTH_X2, 4 * WIDTH_TIMEOUT, "x8 discarded by x2");
+      end
+      write_target(1, WIDTH_X2);
+    join
+    start = cycle;
+    while (cycle - start < 3 * WIDTH_TIMEOUT) begin
+      apb_read(A_STATUS, value);
+      if (value[STATUS_WIDTH_BUSY] || value[5:4] != WIDTH_X2)
+        fail($sformatf("STATUS %08h after the discarded write", value));
+    end
+    apb_read(A_CTRL, value);
+    if (value[1:0] != WIDTH_X8) fail("CTRL.TARGET_WIDTH changed by the discard");
+    if (n_req(0, WIDTH_X8) != x8_before) fail("end 0 requested the discarded x8");
+    if (n_ack(1, WIDTH_X4) != x4_acks_before) fail("end 1 answered the wider x4 request");
+  endtask
+
   // Own retrain sends RETRAIN, the peer retrains without sending it
   task automatic check_retrain_sequence(int e, int unsigned limit);
     int unsigned start;
@@ -1332,6 +1533,13 @@ module tb_pwr_mgr;
     void'($urandom(seed));
     armed         = 1'b0;
     cycle         = 0;
+    use_regs      = test_name == "pwr_width_busy";
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
     random_units  = 1'b1;
     manual_take   = 1'b0;
     // Equal quiet times make both ends send and answer init flits in the same cycles
@@ -1418,6 +1626,7 @@ module tb_pwr_mgr;
       "pwr_standby":                          test_standby();
       "pwr_standby_race":                     test_standby_race();
       "pwr_wake_bit":                         test_wake_bit();
+      "pwr_width_busy":                       test_width_busy();
       "pwr_timers":                           test_timers();
       default:                                fail("unknown test");
     endcase

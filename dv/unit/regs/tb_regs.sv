@@ -141,13 +141,14 @@ module tb_regs;
   string              test_name;
   int unsigned        cycle;
   int unsigned        seed;
-  logic        [31:0] exp_rw           [      12];
-  logic        [31:0] exp_counter      [COUNTERS];
+  logic        [31:0] exp_rw            [      12];
+  logic        [31:0] exp_counter       [COUNTERS];
   logic        [ 6:0] exp_irq_status;
   logic               exp_irq;
   int unsigned        width_pulses;
   int unsigned        exp_width_pulses;
   logic               exp_wake;
+  logic               exp_width_pending;
   int unsigned        wake_pulses;
 
   function automatic logic [31:0] strobe_mask(logic [3:0] strb);
@@ -221,7 +222,7 @@ module tb_regs;
     int index;
     index = rw_index(addr);
     if (addr == A_ID) return 32'h504c_4c01;
-    if (addr == A_STATUS) return status_word(status);
+    if (addr == A_STATUS) return status_word(status) | {5'd0, exp_width_pending, 26'd0};
     if (addr == A_IRQ_STATUS) return {25'd0, exp_irq_status};
     if (index >= 0) return exp_rw[index];
     if (addr >= A_COUNTER && 32'(addr) < 32'(A_COUNTER) + 4 * COUNTERS)
@@ -232,9 +233,10 @@ module tb_regs;
   task automatic model_reset();
     for (int i = 0; i < 12; i++) exp_rw[i] = RW_RESET[i];
     for (int k = 0; k < COUNTERS; k++) exp_counter[k] = '0;
-    exp_irq_status = '0;
-    exp_irq        = 1'b0;
-    exp_wake       = 1'b0;
+    exp_irq_status    = '0;
+    exp_irq           = 1'b0;
+    exp_wake          = 1'b0;
+    exp_width_pending = 1'b0;
   endtask
 
   // Model update at every clock edge out of reset
@@ -272,6 +274,11 @@ module tb_regs;
       exp_rw[rw_index(A_IRQ_STATUS)] = {25'd0, exp_irq_status};
       exp_irq = |(exp_irq_status & exp_rw[rw_index(A_IRQ_ENABLE)][6:0]);
       exp_wake = write && paddr == A_CTRL && pstrb[1] && pwdata[9];
+
+      // WIDTH_BUSY is read as set in the cycle after a write of a width other than the one in
+      // force, after which the manager's own status carries it
+      exp_width_pending = write && paddr == A_CTRL && pstrb[0] && pwdata[1:0] != 2'd3
+          && (pwdata[1:0] != status.tx_width || status.width_busy);
     end
   end
 
@@ -731,6 +738,70 @@ module tb_regs;
     check_all();
   endtask
 
+  // WIDTH_BUSY in the STATUS read right after a CTRL write
+  task automatic read_width_busy(output logic busy);
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    logic        err;
+    apb_access(A_STATUS, 1'b0, '0, '0, rdata, err, expected);
+    if (rdata !== expected) fail($sformatf("STATUS 0x%08h, expected 0x%08h", rdata, expected));
+    busy = rdata[26];
+  endtask
+
+  task automatic test_width_pending();
+    logic busy;
+    status            = '0;
+    status.link_state = LINK_UP;
+    status.tx_width   = WIDTH_X8;
+
+    // A new width shows at once, the manager holds it from the next read on
+    apb_write(A_CTRL, 32'h0000_0101, 4'h1);
+    read_width_busy(busy);
+    if (!busy) fail("WIDTH_BUSY clear in the read after a write of x4 at x8");
+    read_width_busy(busy);
+    if (busy) fail("WIDTH_BUSY held by the register unit alone");
+
+    // The width in force, an ignored code, a write without byte 0
+    apb_write(A_CTRL, 32'h0000_0102, 4'h1);
+    read_width_busy(busy);
+    if (busy) fail("WIDTH_BUSY set by a write of the width in force");
+    apb_write(A_CTRL, 32'h0000_0103, 4'h1);
+    read_width_busy(busy);
+    if (busy) fail("WIDTH_BUSY set by a write of width code 3");
+    apb_write(A_CTRL, 32'h0000_0100, 4'h2);
+    read_width_busy(busy);
+    if (busy) fail("WIDTH_BUSY set by a write without byte 0");
+
+    // In standby
+    status.link_state = LINK_STANDBY;
+    status.eidle_req  = 1'b1;
+    status.eidle_ack  = 1'b1;
+    apb_write(A_CTRL, 32'h0000_0100, 4'h1);
+    read_width_busy(busy);
+    if (!busy) fail("WIDTH_BUSY clear in the read after a write of x2 in standby");
+
+    // Random status in every cycle, a STATUS read after each write
+    fork
+      begin
+        for (int i = 0; i < 3000; i++) begin
+          @(negedge clk);
+          status            = status_t'({$urandom, $urandom});
+          status.link_state = link_state_e'($urandom_range(0, 5));
+          status.tx_width   = width_e'($urandom_range(0, 2));
+          status.width_busy = $urandom_range(0, 3) == 0;
+        end
+      end
+      begin
+        for (int i = 0; i < 300; i++) begin
+          apb_write(A_CTRL, {22'd0, 2'b01, 6'd0, 2'($urandom)}, 4'($urandom) | 4'h1);
+          read_width_busy(busy);
+          if ($urandom_range(0, 1) == 0) read_width_busy(busy);
+        end
+      end
+    join
+    check_all();
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -776,6 +847,7 @@ module tb_regs;
       "regs_wake":       test_wake();
       "regs_sample":     test_sample();
       "regs_reset_span": test_reset_span();
+      "regs_width_busy": test_width_pending();
       default: begin
         test_reset_values();
         test_read_write();
@@ -786,6 +858,7 @@ module tb_regs;
         test_target_width();
         test_wake();
         test_sample();
+        test_width_pending();
         test_first_cycle();
         test_reset_span();
       end
