@@ -141,13 +141,14 @@ module tb_regs;
   string              test_name;
   int unsigned        cycle;
   int unsigned        seed;
-  logic        [31:0] exp_rw           [      12];
-  logic        [31:0] exp_counter      [COUNTERS];
+  logic        [31:0] exp_rw            [      12];
+  logic        [31:0] exp_counter       [COUNTERS];
   logic        [ 6:0] exp_irq_status;
   logic               exp_irq;
   int unsigned        width_pulses;
   int unsigned        exp_width_pulses;
   logic               exp_wake;
+  logic               exp_width_pending;
   int unsigned        wake_pulses;
 
   function automatic logic [31:0] strobe_mask(logic [3:0] strb);
@@ -221,7 +222,7 @@ module tb_regs;
     int index;
     index = rw_index(addr);
     if (addr == A_ID) return 32'h504c_4c01;
-    if (addr == A_STATUS) return status_word(status);
+    if (addr == A_STATUS) return status_word(status) | {5'd0, exp_width_pending, 26'd0};
     if (addr == A_IRQ_STATUS) return {25'd0, exp_irq_status};
     if (index >= 0) return exp_rw[index];
     if (addr >= A_COUNTER && 32'(addr) < 32'(A_COUNTER) + 4 * COUNTERS)
@@ -232,9 +233,10 @@ module tb_regs;
   task automatic model_reset();
     for (int i = 0; i < 12; i++) exp_rw[i] = RW_RESET[i];
     for (int k = 0; k < COUNTERS; k++) exp_counter[k] = '0;
-    exp_irq_status = '0;
-    exp_irq        = 1'b0;
-    exp_wake       = 1'b0;
+    exp_irq_status    = '0;
+    exp_irq           = 1'b0;
+    exp_wake          = 1'b0;
+    exp_width_pending = 1'b0;
   endtask
 
   // Model update at every clock edge out of reset
@@ -272,6 +274,11 @@ module tb_regs;
       exp_rw[rw_index(A_IRQ_STATUS)] = {25'd0, exp_irq_status};
       exp_irq = |(exp_irq_status & exp_rw[rw_index(A_IRQ_ENABLE)][6:0]);
       exp_wake = write && paddr == A_CTRL && pstrb[1] && pwdata[9];
+
+      // WIDTH_BUSY is read as set in the cycle after a write of a width other than the one in
+      // force, after which the manager's own status carries it
+      exp_width_pending = write && paddr == A_CTRL && pstrb[0] && pwdata[1:0] != 2'd3
+          && (pwdata[1:0] != status.tx_width || status.width_busy);
     end
   end
 
@@ -316,8 +323,8 @@ module tb_regs;
   // ===========================================================================
   // APB master
   // ===========================================================================
-  // The expected read data is what the register holds in the setup phase, or in the wait
-  // state that follows a reset
+  // The expected read data is what the register holds in the setup phase. Every access takes
+  // exactly one access phase.
   task automatic apb_access(input logic [11:0] addr, input logic write, input logic [31:0] data,
                             input logic [3:0] strb, output logic [31:0] rdata, output logic err,
                             output logic [31:0] expected);
@@ -333,11 +340,7 @@ module tb_regs;
     @(negedge clk);
     penable = 1'b1;
     #1;
-    while (!pready) begin
-      expected = expected_read(addr);
-      @(negedge clk);
-      #1;
-    end
+    if (!pready) fail($sformatf("wait state in the access phase at 0x%03h", addr));
     rdata = prdata;
     err   = pslverr;
     @(negedge clk);
@@ -688,6 +691,117 @@ module tb_regs;
     check_all();
   endtask
 
+  // An access whose setup phase fell in reset is decoded after release, with one wait state
+  task automatic span_reset(logic [11:0] addr, logic write, logic [31:0] data,
+                            output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? 4'hf : 4'h0;
+    repeat (2) @(negedge clk);
+    penable = 1'b1;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    if (pready) fail($sformatf("pready high in the first cycle after reset at 0x%03h", addr));
+    @(negedge clk);
+    #1;
+    if (!pready) fail($sformatf("more than one wait state after reset at 0x%03h", addr));
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic test_reset_span();
+    logic [31:0] rdata;
+    logic        err;
+    span_reset(A_ID, 1'b0, '0, rdata, err);
+    if (rdata !== 32'h504c_4c01 || err !== 1'b0)
+      fail($sformatf("ID across reset: 0x%08h, pslverr %b", rdata, err));
+    apb_check(A_ID);
+    span_reset(UNMAPPED[0], 1'b0, '0, rdata, err);
+    if (err !== 1'b1) fail("no pslverr on an unmapped read across reset");
+    apb_check(A_STATUS);
+    span_reset(A_HOLD, 1'b1, 32'h66, rdata, err);
+    if (err !== 1'b0) fail("pslverr on a write across reset");
+    apb_check(A_HOLD);
+    if (exp_rw[2] != 32'h66) fail("model missed the write across reset");
+    span_reset(A_ID, 1'b1, 32'h0, rdata, err);
+    if (err !== 1'b1) fail("no pslverr on an ID write across reset");
+    check_all();
+  endtask
+
+  // WIDTH_BUSY in the STATUS read right after a CTRL write
+  task automatic read_width_busy(output logic busy);
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    logic        err;
+    apb_access(A_STATUS, 1'b0, '0, '0, rdata, err, expected);
+    if (rdata !== expected) fail($sformatf("STATUS 0x%08h, expected 0x%08h", rdata, expected));
+    busy = rdata[26];
+  endtask
+
+  task automatic test_width_pending();
+    logic busy;
+    status            = '0;
+    status.link_state = LINK_UP;
+    status.tx_width   = WIDTH_X8;
+
+    // A new width shows at once, the manager holds it from the next read on
+    apb_write(A_CTRL, 32'h0000_0101, 4'h1);
+    read_width_busy(busy);
+    if (!busy) fail("WIDTH_BUSY clear in the read after a write of x4 at x8");
+    read_width_busy(busy);
+    if (busy) fail("WIDTH_BUSY held by the register unit alone");
+
+    // The width in force, an ignored code, a write without byte 0
+    apb_write(A_CTRL, 32'h0000_0102, 4'h1);
+    read_width_busy(busy);
+    if (busy) fail("WIDTH_BUSY set by a write of the width in force");
+    apb_write(A_CTRL, 32'h0000_0103, 4'h1);
+    read_width_busy(busy);
+    if (busy) fail("WIDTH_BUSY set by a write of width code 3");
+    apb_write(A_CTRL, 32'h0000_0100, 4'h2);
+    read_width_busy(busy);
+    if (busy) fail("WIDTH_BUSY set by a write without byte 0");
+
+    // In standby
+    status.link_state = LINK_STANDBY;
+    status.eidle_req  = 1'b1;
+    status.eidle_ack  = 1'b1;
+    apb_write(A_CTRL, 32'h0000_0100, 4'h1);
+    read_width_busy(busy);
+    if (!busy) fail("WIDTH_BUSY clear in the read after a write of x2 in standby");
+
+    // Random status in every cycle, a STATUS read after each write
+    fork
+      begin
+        for (int i = 0; i < 3000; i++) begin
+          @(negedge clk);
+          status            = status_t'({$urandom, $urandom});
+          status.link_state = link_state_e'($urandom_range(0, 5));
+          status.tx_width   = width_e'($urandom_range(0, 2));
+          status.width_busy = $urandom_range(0, 3) == 0;
+        end
+      end
+      begin
+        for (int i = 0; i < 300; i++) begin
+          apb_write(A_CTRL, {22'd0, 2'b01, 6'd0, 2'($urandom)}, 4'($urandom) | 4'h1);
+          read_width_busy(busy);
+          if ($urandom_range(0, 1) == 0) read_width_busy(busy);
+        end
+      end
+    join
+    check_all();
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -720,18 +834,20 @@ module tb_regs;
     apply_reset(5);
 
     unique case (test_name)
-      "regs_reset":  test_reset_values();
-      "regs_rw":     test_read_write();
-      "regs_slverr": test_slverr();
+      "regs_reset":      test_reset_values();
+      "regs_rw":         test_read_write();
+      "regs_slverr":     test_slverr();
       "regs_counters": begin
         test_counter_write_increment();
         test_counters();
       end
-      "regs_irq":    test_irq();
-      "regs_ctrl":   test_target_width();
-      "regs_first":  test_first_cycle();
-      "regs_wake":   test_wake();
-      "regs_sample": test_sample();
+      "regs_irq":        test_irq();
+      "regs_ctrl":       test_target_width();
+      "regs_first":      test_first_cycle();
+      "regs_wake":       test_wake();
+      "regs_sample":     test_sample();
+      "regs_reset_span": test_reset_span();
+      "regs_width_busy": test_width_pending();
       default: begin
         test_reset_values();
         test_read_write();
@@ -742,7 +858,9 @@ module tb_regs;
         test_target_width();
         test_wake();
         test_sample();
+        test_width_pending();
         test_first_cycle();
+        test_reset_span();
       end
     endcase
     repeat (5) @(negedge clk);
