@@ -4,6 +4,7 @@ rtl/pyl_fec_pkg.sv
 rtl/pyl_clk_gate.sv
 rtl/pyl_ram_1p.sv
 rtl/pyl_ram_1r1w.sv
+rtl/pyl_skid.sv
 rtl/pyl_tx_packer.sv
 rtl/pyl_retry_pick.sv
 rtl/pyl_retry.sv

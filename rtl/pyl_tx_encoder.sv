@@ -32,8 +32,9 @@ module pyl_tx_encoder
   // ===========================================================================
   // Pipeline control
   // ===========================================================================
-  // Both stages move together. The CRC register and the Reed-Solomon sums
-  // follow stage 1 and are read by stage 2 while the last beat sits in stage 1.
+  // Both stages move together into the output skid buffer, whose registered
+  // ready is the input ready. The CRC register and the Reed-Solomon sums follow
+  // stage 1 and are read by stage 2 while the last beat sits in stage 1.
   logic advance;
   logic accept;
   logic [BEAT_IDX_W-1:0] index_d, index_q;
@@ -41,8 +42,7 @@ module pyl_tx_encoder
 
   logic mid_valid_d, mid_valid_q;
   tx_beat_t mid_beat_d, mid_beat_q;
-  logic out_valid_d, out_valid_q;
-  tx_beat_t out_beat_d, out_beat_q;
+  tx_beat_t out_beat;
 
   crc_t crc_d, crc_q;
   cw_sym_t sum0_d, sum0_q;
@@ -51,9 +51,8 @@ module pyl_tx_encoder
   logic sent_valid_d, sent_valid_q;
   hdr_t sent_hdr_d, sent_hdr_q;
 
-  assign advance      = !out_valid_q || beat_ready_i;
-  assign beat_ready_o = rst_ni && advance;
-  assign accept       = beat_valid_i && beat_ready_o;
+  assign beat_ready_o = advance;
+  assign accept       = beat_valid_i && advance;
   assign beat_index   = beat_i.sof ? '0 : index_q;
 
   // ===========================================================================
@@ -172,24 +171,33 @@ module pyl_tx_encoder
     end
   end
 
-  // Output register
+  // Tail bytes of the last beat
   always_comb begin
-    out_valid_d = out_valid_q;
-    out_beat_d  = out_beat_q;
-    if (advance) begin
-      out_valid_d = mid_valid_q;
-      out_beat_d  = mid_beat_q;
-      if (mid_beat_q.eof) begin
-        out_beat_d.data[8*TAIL_OFFSET+:CRC_W] = crc_value;
-        for (int unsigned cw = 0; cw < CODEWORDS; cw++) begin
-          out_beat_d.data[8*(cw+CODEWORDS*(cw_length(cw)-2)-LAST_BEAT*BEAT_BYTES)+:8] =
-              check_hi[cw];
-          out_beat_d.data[8*(cw+CODEWORDS*(cw_length(cw)-1)-LAST_BEAT*BEAT_BYTES)+:8] =
-              check_lo[cw];
-        end
+    out_beat = mid_beat_q;
+    if (mid_beat_q.eof) begin
+      out_beat.data[8*TAIL_OFFSET+:CRC_W] = crc_value;
+      for (int unsigned cw = 0; cw < CODEWORDS; cw++) begin
+        out_beat.data[8*(cw+CODEWORDS*(cw_length(cw)-2)-LAST_BEAT*BEAT_BYTES)+:8] = check_hi[cw];
+        out_beat.data[8*(cw+CODEWORDS*(cw_length(cw)-1)-LAST_BEAT*BEAT_BYTES)+:8] = check_lo[cw];
       end
     end
   end
+
+  // ===========================================================================
+  // Output skid buffer
+  // ===========================================================================
+  pyl_skid #(
+      .data_t(tx_beat_t)
+  ) u_out_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(mid_valid_q),
+      .ready_o(advance),
+      .data_i (out_beat),
+      .valid_o(beat_valid_o),
+      .ready_i(beat_ready_i),
+      .data_o (beat_o)
+  );
 
   // ===========================================================================
   // Registers
@@ -198,12 +206,10 @@ module pyl_tx_encoder
     if (!rst_ni) begin
       index_q      <= '0;
       mid_valid_q  <= 1'b0;
-      out_valid_q  <= 1'b0;
       sent_valid_q <= 1'b0;
     end else begin
       index_q      <= index_d;
       mid_valid_q  <= mid_valid_d;
-      out_valid_q  <= out_valid_d;
       sent_valid_q <= sent_valid_d;
     end
   end
@@ -214,15 +220,12 @@ module pyl_tx_encoder
     sum0_q     <= sum0_d;
     sum1_q     <= sum1_d;
     mid_beat_q <= mid_beat_d;
-    out_beat_q <= out_beat_d;
     sent_hdr_q <= sent_hdr_d;
   end
 
-  assign beat_valid_o = out_valid_q;
-  assign beat_o       = out_beat_q;
   assign sent_valid_o = sent_valid_q;
   assign sent_hdr_o   = sent_hdr_q;
-  assign busy_o       = mid_valid_q || out_valid_q || sent_valid_q;
+  assign busy_o       = mid_valid_q || beat_valid_o || sent_valid_q;
 
   // ===========================================================================
   // Assertions
