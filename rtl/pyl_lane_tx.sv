@@ -36,7 +36,9 @@ module pyl_lane_tx
   // ===========================================================================
   // Flit start and beat acceptance
   // ===========================================================================
+  logic run_q;
   logic in_flit_d, in_flit_q;
+  logic start_wait_d, start_wait_q;
   width_e width_d, width_q;
   logic [1:0] pending_d, pending_q;
   logic [1:0] slice_d, slice_q;
@@ -44,15 +46,28 @@ module pyl_lane_tx
   logic [LANES-1:0][LANE_W-1:0] lanes_d, lanes_q;
   lane_mask_t valid_d, valid_q;
 
-  logic   lanes_up;
-  logic   accept;
-  width_e beat_width;
+  logic             lanes_up;
+  logic             accept;
+  logic             start;
+  logic             send;
+  beat_data_t       send_data;
+  width_e           send_width;
+  logic       [1:0] send_slice;
 
   // Every lane of the requested width enabled and ready
   assign lanes_up     = ((width_lanes(width_i) & ~(lane_en_i & lane_ready_i)) == '0);
-  assign beat_ready_o = rst_ni && (pending_q == '0) && (in_flit_q || lanes_up);
+
+  // Beat 0 is taken whatever the lanes and waits here until they are up, so
+  // the ready depends on the unit's own state alone
+  assign beat_ready_o = run_q && (pending_q == '0) && !start_wait_q;
   assign accept       = beat_valid_i && beat_ready_o;
-  assign beat_width   = in_flit_q ? width_q : width_i;
+  assign start        = lanes_up && (start_wait_q || (accept && !in_flit_q));
+
+  // Next lane cycle: a flit start, a following beat, or the next slice
+  assign send         = start || (accept && in_flit_q) || (pending_q != '0);
+  assign send_data    = accept ? beat_i.data : held_q;
+  assign send_width   = start ? width_i : width_q;
+  assign send_slice   = (accept || start_wait_q) ? 2'd0 : slice_q;
 
   // ===========================================================================
   // Lane striping
@@ -77,27 +92,34 @@ module pyl_lane_tx
   endfunction
 
   always_comb begin
-    in_flit_d = in_flit_q;
-    width_d   = width_q;
-    pending_d = pending_q;
-    slice_d   = slice_q;
-    held_d    = held_q;
-    lanes_d   = lanes_q;
-    valid_d   = '0;
+    in_flit_d    = in_flit_q;
+    start_wait_d = (start_wait_q || (accept && !in_flit_q)) && !lanes_up;
+    width_d      = width_q;
+    pending_d    = pending_q;
+    slice_d      = slice_q;
+    held_d       = held_q;
+    lanes_d      = lanes_q;
+    valid_d      = '0;
 
     if (accept) begin
-      if (!in_flit_q) width_d = width_i;
       in_flit_d = !beat_i.eof;
       held_d    = beat_i.data;
-      pending_d = 2'(width_beat_cycles(beat_width) - 1);
-      slice_d   = 2'd1;
-      lanes_d   = stripe(beat_i.data, beat_width, 2'd0);
-      valid_d   = width_lanes(beat_width);
-    end else if (pending_q != '0) begin
-      pending_d = pending_q - 1'b1;
-      slice_d   = slice_q + 1'b1;
-      lanes_d   = stripe(held_q, width_q, slice_q);
-      valid_d   = width_lanes(width_q);
+    end
+
+    if (start) begin
+      width_d = width_i;
+    end
+
+    if (send) begin
+      lanes_d = stripe(send_data, send_width, send_slice);
+      valid_d = width_lanes(send_width);
+      if (pending_q == '0) begin
+        pending_d = 2'(width_beat_cycles(send_width) - 1);
+        slice_d   = 2'd1;
+      end else begin
+        pending_d = pending_q - 1'b1;
+        slice_d   = slice_q + 1'b1;
+      end
     end
   end
 
@@ -106,17 +128,21 @@ module pyl_lane_tx
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_flit_q <= 1'b0;
-      width_q   <= WIDTH_X2;
-      pending_q <= '0;
-      slice_q   <= '0;
-      valid_q   <= '0;
+      run_q        <= 1'b0;
+      in_flit_q    <= 1'b0;
+      start_wait_q <= 1'b0;
+      width_q      <= WIDTH_X2;
+      pending_q    <= '0;
+      slice_q      <= '0;
+      valid_q      <= '0;
     end else begin
-      in_flit_q <= in_flit_d;
-      width_q   <= width_d;
-      pending_q <= pending_d;
-      slice_q   <= slice_d;
-      valid_q   <= valid_d;
+      run_q        <= 1'b1;
+      in_flit_q    <= in_flit_d;
+      start_wait_q <= start_wait_d;
+      width_q      <= width_d;
+      pending_q    <= pending_d;
+      slice_q      <= slice_d;
+      valid_q      <= valid_d;
     end
   end
 
@@ -129,7 +155,7 @@ module pyl_lane_tx
   assign phy_tx_data_o  = lanes_q;
   assign phy_tx_valid_o = valid_q;
   assign width_o        = width_q;
-  assign idle_o         = !in_flit_q && (pending_q == '0) && (valid_q == '0);
+  assign idle_o         = run_q && !in_flit_q && (pending_q == '0) && (valid_q == '0);
   assign busy_o         = !idle_o;
 
   // ===========================================================================
@@ -154,13 +180,13 @@ module pyl_lane_tx
   `PYL_ASSERT(a_beat_in_stable, in_wait_q |-> (beat_i == in_beat_q))
 `endif
   `PYL_ASSERT(a_sof_between, accept |-> (beat_i.sof == !in_flit_q))
-  `PYL_ASSERT(a_no_underrun, (in_flit_q && pending_q == '0) |-> beat_valid_i)
+  `PYL_ASSERT(a_no_underrun, (in_flit_q && !start_wait_q && pending_q == '0) |-> beat_valid_i)
   `PYL_ASSERT(a_valid_pattern, phy_tx_valid_o inside {8'h00, 8'h03, 8'h0f, 8'hff})
-  `PYL_ASSERT(a_start_lanes, (accept && !in_flit_q) |-> ((width_lanes(width_i
-                             ) & ~(lane_en_i & lane_ready_i)) == '0))
+  `PYL_ASSERT(a_start_lanes, start |-> ((width_lanes(width_i) & ~(lane_en_i & lane_ready_i)) == '0))
+  `PYL_ASSERT(a_wait_no_lanes, start_wait_q |-> (valid_q == '0) && (pending_q == '0))
   `PYL_ASSERT_KNOWN(a_known_ctrl, {beat_ready_o, phy_tx_valid_o, width_o, idle_o, busy_o})
   `PYL_COVER(c_back_to_back, accept && beat_i.sof && valid_q != '0)
-  `PYL_COVER(c_width_change, accept && beat_i.sof && width_i != width_q)
-  `PYL_COVER(c_lanes_wait, beat_valid_i && !in_flit_q && !lanes_up)
+  `PYL_COVER(c_width_change, start && width_i != width_q)
+  `PYL_COVER(c_lanes_wait, start_wait_q && start)
 
 endmodule

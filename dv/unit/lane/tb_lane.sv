@@ -133,7 +133,6 @@ module tb_lane;
   int unsigned src_flits;
   int unsigned src_index;
   beat_data_t  sent_beats[$];
-  width_e      last_width;
 
   function automatic beat_data_t random_beat();
     beat_data_t data;
@@ -146,15 +145,9 @@ module tb_lane;
       src_valid  <= 1'b0;
       src_index  = 0;
       width      <= pick_width();
-      last_width <= WIDTH_X2;
     end else begin
       if (src_valid && src_ready) begin
         sent_beats.push_back(src_beat.data);
-        if (src_index == 0) begin
-          if ((width_lanes(width) & ~(lane_en & lane_ready)) != '0)
-            fail("flit started on a lane that is not enabled and ready");
-          last_width <= width;
-        end
         src_index = (src_index + 1) % BEATS;
         src_valid <= 1'b0;
         if (src_index == 0) src_flits++;
@@ -381,9 +374,31 @@ module tb_lane;
     end
   end
 
+  // ===========================================================================
+  // Flit starts and widths
+  // ===========================================================================
+  // Beat 0 may wait in the transmitter for its lanes, so a flit is checked
+  // where its first lane cycle appears, against the width and lanes of the
+  // cycle before
+  width_e      prev_width;
+  logic        prev_lanes_up;
+  width_e      last_width;
+
+  always @(posedge clk) begin
+    prev_width    <= width;
+    prev_lanes_up <= (width_lanes(width) & ~(lane_en & lane_ready)) == '0;
+  end
+
   // Width outputs follow the last flit started or framed
   always @(posedge clk) begin
-    if (rst_n && cycle > 4) begin
+    if (!rst_n) begin
+      last_width = WIDTH_X2;
+    end else if (cycle > 4) begin
+      if (tx_valid != '0 && chan_count == 0) begin
+        if (!prev_lanes_up) fail("flit started on a lane that is not enabled and ready");
+        if (tx_valid != width_lanes(prev_width)) fail("flit started at a width other than requested");
+        last_width = prev_width;
+      end
       if (rx_width !== model_width_q) fail($sformatf("rx width_o %0d, model %0d", rx_width, model_width_q));
       if (tx_width !== last_width) fail($sformatf("tx width_o %0d, last flit %0d", tx_width, last_width));
     end
