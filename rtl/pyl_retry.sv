@@ -44,6 +44,8 @@ module pyl_retry
   localparam int unsigned RAM_ADDR_W = WIN_IDX_W + BEAT_IDX_W;
   localparam int unsigned PAD_W = FLIT_W - HDR_W - PAYLOAD_W;
   localparam int unsigned LAST_BEAT = BEATS - 1;
+  localparam int unsigned TAIL_BASE = LAST_BEAT * BEAT_W;
+  localparam int unsigned TAIL_W = HDR_W + PAYLOAD_W - TAIL_BASE;
 
   typedef logic [WIN_IDX_W-1:0] entry_t;
   typedef logic [WINDOW-1:0] entry_mask_t;
@@ -53,6 +55,7 @@ module pyl_retry
   typedef logic [WINDOW-1:0][REPLAY_CNT_W-1:0] replay_cnts_t;
   typedef logic [FLIT_W-1:0] flit_image_t;
   typedef logic [RAM_ADDR_W-1:0] ram_addr_t;
+  typedef logic [TAIL_W-1:0] tail_t;
 
   typedef enum logic [1:0] {
     KIND_NEW  = 2'd0,
@@ -154,6 +157,9 @@ module pyl_retry
   hdr_t         side_hdr;
   flit_image_t  flit_image;
   beat_data_t   beat_data;
+  logic         tail_load;
+  tail_t        tail_q;
+  logic         flit_ready_q;
   logic         out_valid_q;
   logic         out_valid_d;
   logic         out_ram_q;
@@ -175,6 +181,11 @@ module pyl_retry
   logic         replay_q;
   logic         ack_bad_q;
   logic         credit_update_q;
+  logic         timer_restart_q;
+  logic         timer_restart_d;
+  logic         timeout_in;
+  logic         credit_stall_q;
+  logic         credit_stall_d;
 
   assign oldest_entry = oldest_q[WIN_IDX_W-1:0];
   assign next_entry = next_q[WIN_IDX_W-1:0];
@@ -211,6 +222,7 @@ module pyl_retry
   // A returned count never moves backwards, so a count that takes credit away is bad
   assign credit_reject   = credit_valid_i && (credit_used_new > credit_used_q);
   assign credit_take     = credit_valid_i && !credit_reject;
+  assign credit_stall_d  = link_up_i && !restart_i && flit_valid_i && credit_empty;
 
   // ===========================================================================
   // Flit selection
@@ -286,8 +298,13 @@ module pyl_retry
 
   assign flit_image = {{PAD_W{1'b0}}, flit_i.payload, new_hdr};
 
+  // The last beat of a new flit comes from a copy taken with beat 2, because
+  // the packer's flit is released before the last beat is loaded
   always_comb begin
     beat_data = flit_image[cur_beat*BEAT_W+:BEAT_W];
+    if (cur_beat == beat_idx_t'(LAST_BEAT)) begin
+      beat_data = BEAT_W'(tail_q);
+    end
     if (cur_kind != KIND_NEW) begin
       beat_data = '0;
       if (cur_beat == '0) begin
@@ -330,8 +347,9 @@ module pyl_retry
     end
   end
 
-  assign flit_ready_o = beat_load && active_q && (kind_q == KIND_NEW)
-                     && (beat_idx_q == beat_idx_t'(LAST_BEAT));
+  // The packer's flit is released from a register, a cycle after beat 2 is loaded
+  assign tail_load = beat_load && active_q && (kind_q == KIND_NEW)
+                  && (beat_idx_q == beat_idx_t'(LAST_BEAT - 1));
 
   // ===========================================================================
   // Replay RAM, written through as new flits are sent
@@ -399,8 +417,14 @@ module pyl_retry
     end
   end
 
+  // The timer restart leaves a cycle after its cause, so an expiry in that
+  // cycle was counted without the restart and is dropped
+  assign timer_restart_d = ack_retire || (start_retx && (retx_entry == oldest_entry))
+                        || (start_new && (outstanding_q == '0));
+  assign timeout_in = replay_timeout_i && !timer_restart_q;
+
   // A timeout is void once the oldest changes or is sent again
-  assign timeout_d = (timeout_q || (replay_timeout_i && (outstanding_q != '0)))
+  assign timeout_d = (timeout_q || (timeout_in && (outstanding_q != '0)))
                   && !ack_retire && !oldest_taken && !retrain_replay_i && !restart_i;
 
   assign retrain_req_d = (retrain_req_q || retx_escalate) && !retrain_replay_i && !restart_i;
@@ -457,6 +481,9 @@ module pyl_retry
       replay_q        <= 1'b0;
       ack_bad_q       <= 1'b0;
       credit_update_q <= 1'b0;
+      timer_restart_q <= 1'b0;
+      credit_stall_q  <= 1'b0;
+      flit_ready_q    <= 1'b0;
     end else begin
       oldest_q        <= oldest_d;
       next_q          <= next_d;
@@ -480,12 +507,20 @@ module pyl_retry
       replay_q        <= start_retx;
       ack_bad_q       <= !restart_i && (ack_reject || credit_reject);
       credit_update_q <= !restart_i && credit_take && (credit_used_new < credit_used_q);
+      timer_restart_q <= timer_restart_d;
+      credit_stall_q  <= credit_stall_d;
+      flit_ready_q    <= tail_load;
     end
   end
 
   // Beat data needs no reset, it is qualified by out_valid_q
   always_ff @(posedge clk_i) begin
     out_data_q <= out_data_d;
+  end
+
+  // Tail of a new flit, read only by its last beat
+  always_ff @(posedge clk_i) begin
+    if (tail_load) tail_q <= flit_image[TAIL_BASE+:TAIL_W];
   end
 
   // ===========================================================================
@@ -496,10 +531,10 @@ module pyl_retry
   assign beat_o.eof = out_eof_q;
   assign beat_o.data = out_ram_q ? ram_rdata : out_data_q;
 
+  assign flit_ready_o = flit_ready_q;
   assign replay_timer_run_o = outstanding_q != '0;
-  assign replay_timer_restart_o = ack_retire || (start_retx && (retx_entry == oldest_entry))
-                               || (start_new && (outstanding_q == '0));
-  assign credit_stall_o = link_up_i && flit_valid_i && credit_empty;
+  assign replay_timer_restart_o = timer_restart_q;
+  assign credit_stall_o = credit_stall_q;
   assign credit_update_o = credit_update_q;
   assign retrain_req_o = retrain_req_q;
   assign empty_o = outstanding_q == '0;
@@ -508,7 +543,8 @@ module pyl_retry
 
   // Clocked while a beat, a request, a timer or an event is in flight
   assign busy_o = out_valid_q || active_q || timeout_q || (|request) || pick_valid
-               || init_sent_q || replay_q || ack_bad_q || credit_update_q;
+               || init_sent_q || replay_q || ack_bad_q || credit_update_q || timer_restart_q
+               || credit_stall_q;
 
   // ===========================================================================
   // Assertions
@@ -532,6 +568,7 @@ module pyl_retry
               (tx_hold_i || !link_up_i) |-> !(start_retx || start_new || start_ctrl))
   `PYL_ASSERT(a_sof_first, beat_valid_o && beat_o.sof |-> !beat_o.eof)
   `PYL_ASSERT(a_flit_ready_new, flit_ready_o |-> flit_valid_i)
+  `PYL_ASSERT(a_flit_ready_pulse, flit_ready_o |=> !flit_ready_o)
   `PYL_ASSERT(a_retx_live, start_retx && !timeout_q |-> request[pick_entry])
 
   // Requests only for unacknowledged flits

@@ -891,12 +891,14 @@ module tb_retry;
     logic     replay_exp;
     logic     ack_retire;
     logic     oldest_taken;
+    logic     stall_exp;
     int       delta;
     int       used_new;
     seq_set_t live;
 
     m_req_lag    = m_pending | m_sweep;
     m_oldest_lag = m_oldest;
+    stall_exp    = p_link_up && !p_restart && p_flit_valid && m_credit_used == CREDITS_INIT;
     restart_exp  = 1'b0;
     bad_exp      = 1'b0;
     update_exp   = 1'b0;
@@ -948,7 +950,9 @@ module tb_retry;
       end
     end
 
-    m_timeout = (m_timeout || (p_timeout && m_outstanding != 0)) && !ack_retire && !oldest_taken;
+    // An expiry in the cycle the timer restart is presented is ignored
+    m_timeout = (m_timeout || (p_timeout && !p_timer_restart && m_outstanding != 0)) && !ack_retire
+             && !oldest_taken;
 
     // NAK after the ACK of its own header
     live = '0;
@@ -995,8 +999,10 @@ module tb_retry;
       update_exp = 1'b0;
     end
 
-    if (p_timer_restart != restart_exp) begin
-      fail($sformatf("replay_timer_restart_o is %0d, expected %0d", p_timer_restart, restart_exp));
+    // The timer restart and the credit stall are registered, a cycle after their cause
+    if (replay_timer_restart != restart_exp) begin
+      fail($sformatf("replay_timer_restart_o is %0d, expected %0d", replay_timer_restart,
+                     restart_exp));
     end
     if (ev_ack_bad != bad_exp)
       fail($sformatf("ack_bad_o is %0d, expected %0d", ev_ack_bad, bad_exp));
@@ -1006,9 +1012,7 @@ module tb_retry;
       fail($sformatf("retrain_req_o is %0d, expected %0d", retrain_req, m_retrain));
     if (rt_empty != (m_outstanding == 0)) fail("empty_o wrong");
     if (replay_timer_run != (m_outstanding != 0)) fail("replay_timer_run_o wrong");
-    if (credit_stall != (link_up && pk_flit_valid && m_credit_used == CREDITS_INIT)) begin
-      fail("credit_stall_o wrong");
-    end
+    if (credit_stall != stall_exp) fail("credit_stall_o wrong");
     if (m_outstanding > WINDOW || m_credit_used > CREDITS_INIT)
       fail("window or credit bound broken");
   endtask
