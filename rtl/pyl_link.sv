@@ -113,6 +113,7 @@ module pyl_link
   logic       pk_flit_valid;
   logic       pk_flit_ready;
   tx_flit_t   pk_flit;
+  logic [1:0] pk_hold_wait;
   logic       pk_empty;
 
   // Retry controller to encoder
@@ -183,6 +184,7 @@ module pyl_link
     .flit_valid_o    (pk_flit_valid),
     .flit_ready_i    (pk_flit_ready),
     .flit_o          (pk_flit),
+    .hold_wait_o     (pk_hold_wait),
     .empty_o         (pk_empty),
     .malformed_o     (events.malformed),
     .busy_o          (unit_busy[UNIT_PACK])
@@ -469,7 +471,7 @@ module pyl_link
   // ===========================================================================
   // Wake sources, one cycle ahead of the work they bring
   // ===========================================================================
-  assign unit_wake[UNIT_PACK]  = s_axis_tvalid_i;
+  assign unit_wake[UNIT_PACK]  = s_axis_tvalid_i | (|(pk_hold_wait & ~hold_recent));
   assign unit_wake[UNIT_RETRY] = pk_flit_valid | ctrl_req | init_req | lc_ack_valid | lc_nak_valid
                                | lc_credit_valid | replay_timeout | restart | retrain_replay;
   assign unit_wake[UNIT_LCTRL] = dec_flit_valid | enc_sent_valid | pmsg_valid | report_force

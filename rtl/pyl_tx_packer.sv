@@ -24,9 +24,10 @@ module pyl_tx_packer
     input  logic     flit_ready_i,
     output tx_flit_t flit_o,
 
-    output logic empty_o,
-    output logic malformed_o,
-    output logic busy_o
+    output logic [1:0] hold_wait_o,
+    output logic       empty_o,
+    output logic       malformed_o,
+    output logic       busy_o
 );
 
   `include "pyl_assert.svh"
@@ -431,13 +432,15 @@ module pyl_tx_packer
   // ===========================================================================
   // Status
   // ===========================================================================
-  logic waiting_partial;
+  logic open_partial;
 
-  // A partial flit held by the coalescing timer needs no clock until the hold drops
-  assign waiting_partial = (commit_q.slot != '0) & (write_q == commit_q) & ~hold;
+  // A partial flit waiting for its coalescing hold needs no clock. Its hold
+  // bit goes out instead, and pyl_link wakes the unit when that hold drops.
+  assign open_partial = (commit_q.slot != '0) & (write_q == commit_q);
+  assign hold_wait_o = {open_partial & open_tail, open_partial & ~open_tail};
 
   assign empty_o = ~beat_valid_q & ~(|closed_q) & (commit_q.slot == '0) & (write_q == commit_q);
-  assign busy_o = ~run_q | beat_valid_q | (|closed_q) | waiting_partial | (event_count_q != '0);
+  assign busy_o = ~run_q | beat_valid_q | (|closed_q) | (event_count_q != '0);
 
   // ===========================================================================
   // Registers

@@ -38,6 +38,7 @@ module tb_packer;
   logic                          pk_empty;
   logic                          pk_malformed;
   logic                          pk_busy;
+  logic     [               1:0] pk_hold_wait;
 
   logic                          up_valid;
   logic                          up_ready;
@@ -64,7 +65,7 @@ module tb_packer;
   logic                          pack_clk;
   logic                          unpack_clk;
 
-  assign pack_en   = gate_all | pk_busy | s_tvalid;
+  assign pack_en   = gate_all | pk_busy | s_tvalid | (|(pk_hold_wait & ~hold_recent));
   assign unpack_en = gate_all | up_busy | up_valid | restart;
 
   pyl_clk_gate u_pack_gate (
@@ -122,6 +123,7 @@ module tb_packer;
       .flit_valid_o   (pk_valid),
       .flit_ready_i   (pk_ready),
       .flit_o         (pk_flit),
+      .hold_wait_o    (pk_hold_wait),
       .empty_o        (pk_empty),
       .malformed_o    (pk_malformed),
       .busy_o         (pk_busy)
