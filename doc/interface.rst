@@ -1104,11 +1104,18 @@ direction of the data.
    * - ``pyl_tx_packer``
      - ``pyl_retry``
      - Closed flit (``tx_flit_t``: 15 slots, slot count, first-message
-       offset) with valid and ready
+       offset) with valid and ready. The ready is a one-cycle pulse from a
+       register, in the cycle after the retry controller loaded beat 2 of the
+       flit, and the retry controller keeps its own copy of the last beat. The
+       packer also drives ``hold_wait_o``, one bit per coalescing hold that a
+       waiting partial flit depends on, and ``pyl_link`` wakes the packer when
+       that hold drops
    * - ``pyl_retry``
      - ``pyl_tx_encoder``
      - Four beats per flit (``tx_beat_t``, flit bytes 64b to 64b+63, start and
-       end marks), header with type, sequence, offset and slot count filled
+       end marks), header with type, sequence, offset and slot count filled.
+       The encoder's ready comes from the spare entry of its two-entry output
+       skid buffer and sustains one beat per cycle
    * - ``pyl_link_ctrl``
      - ``pyl_tx_encoder``
      - Link-control fields (``lc_fields_t``), sampled when beat 0 is accepted
@@ -1117,7 +1124,16 @@ direction of the data.
      - ``pyl_lane_tx``
      - Beats with CRC and check bytes; the header actually sent goes to the
        link controller, the manager and the counters, no later than the cycle
-       after beat 0 was accepted
+       after beat 0 was accepted. The lane transmitter's ready comes from its
+       own state. It takes beat 0 whatever the lanes and holds it until every
+       lane of the requested width is enabled and ready, then starts the flit
+       at the width of that cycle
+   * - ``pyl_retry``
+     - ``pyl_pwr_mgr``
+     - Replay timer run level and restart pulse, credit stall level, credit
+       update pulse and retrain request, all from registers. The restart
+       pulse and the stall level follow their cause by one cycle, and a
+       replay timer expiry in the cycle a restart is presented is ignored
    * - ``pyl_lane_rx``
      - ``pyl_rx_decoder``
      - Beats with start and end marks, no backpressure, and an abort pulse for
