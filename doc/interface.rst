@@ -1111,8 +1111,9 @@ direction of the data.
        end marks), header with type, sequence, offset and slot count filled
    * - ``pyl_link_ctrl``
      - ``pyl_tx_encoder``
-     - Link-control fields (``lc_fields_t``), sampled when beat 0 is accepted
-       and written into payload and control headers
+     - Link-control fields (``lc_fields_t``), registered from the tracker
+       outputs and power message of the cycle before, sampled when beat 0 is
+       accepted and written into payload and control headers
    * - ``pyl_tx_encoder``
      - ``pyl_lane_tx``
      - Beats with CRC and check bytes; the header actually sent goes to the
@@ -1139,9 +1140,13 @@ direction of the data.
        frees its entry and returns one credit
    * - ``pyl_rx_tracker``
      - ``pyl_link_ctrl``
-     - Cumulative ACK, the NAK to send, the running credit count and a pulse
-       per duplicate; the link controller pulses back when a header carried
-       the NAK
+     - Cumulative ACK, the NAK to send, the running credit count, a pulse per
+       duplicate, and an update pulse in the cycle after any of them moved,
+       which wakes the link controller. The link controller pulses back with
+       the sequence number of a NAK that a header carried, in the cycle after
+       the encoder reports that header. The tracker marks that flit as NAKed
+       in the same cycle when it is still the NAK presented, otherwise a cycle
+       later if it is still missing.
    * - ``pyl_link_ctrl``
      - ``pyl_retry``
      - ACK, NAK (absolute sequence number) and credit-count pulses from every
@@ -1150,7 +1155,8 @@ direction of the data.
    * - ``pyl_link_ctrl``
      - ``pyl_pwr_mgr``
      - Received power messages; the manager holds a power message to send
-       until a header carried it
+       until the link controller reports, in the cycle after the encoder
+       reports the header, that a header carried it
    * - ``pyl_pwr_mgr``
      - every unit
      - Link up, restart pulse, retrain replay pulse, transmit hold, transmit

@@ -17,6 +17,7 @@ module pyl_fv_rx_tracker
     input logic            last_seq_valid_i,
     input seq_t            last_seq_i,
     input logic            nak_sent_i,
+    input seq_t            nak_sent_seq_i,
     input logic            nak_timeout_i,
     input logic            up_ready_i,
     input logic            up_done_i
@@ -87,6 +88,7 @@ module pyl_fv_rx_tracker
   logic     nak_timer_run;
   logic     nak_timer_restart;
   logic     dup;
+  logic     lc_update;
   logic     empty;
   logic     dup_event;
   logic     proto_drop;
@@ -103,6 +105,7 @@ module pyl_fv_rx_tracker
       .last_seq_valid_i   (last_seq_valid_i),
       .last_seq_i         (last_seq_i),
       .nak_sent_i         (nak_sent_i),
+      .nak_sent_seq_i     (nak_sent_seq_i),
       .nak_timeout_i      (nak_timeout_i),
       .nak_timer_run_o    (nak_timer_run),
       .nak_timer_restart_o(nak_timer_restart),
@@ -111,6 +114,7 @@ module pyl_fv_rx_tracker
       .nak_seq_o          (nak_seq),
       .credit_o           (credit),
       .dup_o              (dup),
+      .lc_update_o        (lc_update),
       .up_valid_o         (up_valid),
       .up_ready_i         (up_ready_i),
       .up_flit_o          (up_flit),
@@ -121,8 +125,8 @@ module pyl_fv_rx_tracker
       .busy_o             (busy)
   );
 
-  assign unused_outputs = ^{nak_timer_run, nak_timer_restart, nak_valid, nak_seq, dup, empty,
-                            dup_event, proto_drop, busy};
+  assign unused_outputs = ^{nak_timer_run, nak_timer_restart, nak_valid, nak_seq, dup, lc_update,
+                            empty, dup_event, proto_drop, busy};
 
   // ===========================================================================
   // Harness state

@@ -142,6 +142,7 @@ module pyl_link
   logic       lc_last_seq_valid;
   seq_t       lc_last_seq;
   logic       lc_nak_sent;
+  seq_t       lc_nak_sent_seq;
   logic       lc_idle;
 
   // Receive lanes to decoder
@@ -160,6 +161,7 @@ module pyl_link
   seq_t       tk_nak_seq;
   credit_t    tk_credit;
   logic       tk_dup;
+  logic       tk_lc_update;
   logic       tk_empty;
   logic       tk_up_valid;
   logic       tk_up_ready;
@@ -246,6 +248,7 @@ module pyl_link
     .sent_hdr_i       (enc_sent_hdr),
     .lc_o             (lc_fields),
     .nak_sent_o       (lc_nak_sent),
+    .nak_sent_seq_o   (lc_nak_sent_seq),
     .ctrl_req_o       (ctrl_req),
     .ack_valid_o      (lc_ack_valid),
     .ack_seq_o        (lc_ack_seq),
@@ -334,6 +337,7 @@ module pyl_link
     .last_seq_valid_i    (lc_last_seq_valid),
     .last_seq_i          (lc_last_seq),
     .nak_sent_i          (lc_nak_sent),
+    .nak_sent_seq_i      (lc_nak_sent_seq),
     .nak_timeout_i       (nak_timeout),
     .nak_timer_run_o     (nak_timer_run),
     .nak_timer_restart_o (nak_timer_restart),
@@ -342,6 +346,7 @@ module pyl_link
     .nak_seq_o           (tk_nak_seq),
     .credit_o            (tk_credit),
     .dup_o               (tk_dup),
+    .lc_update_o         (tk_lc_update),
     .up_valid_o          (tk_up_valid),
     .up_ready_i          (tk_up_ready),
     .up_flit_o           (tk_up_flit),
@@ -473,8 +478,7 @@ module pyl_link
   assign unit_wake[UNIT_RETRY] = pk_flit_valid | ctrl_req | init_req | lc_ack_valid | lc_nak_valid
                                | lc_credit_valid | replay_timeout | restart | retrain_replay;
   assign unit_wake[UNIT_LCTRL] = dec_flit_valid | enc_sent_valid | pmsg_valid | report_force
-                               | ack_bound | restart | unit_busy[UNIT_TRK] | up_flit_done
-                               | nak_timeout;
+                               | ack_bound | restart | tk_lc_update;
   assign unit_wake[UNIT_ENC]   = rt_beat_valid;
   assign unit_wake[UNIT_LTX]   = enc_beat_valid;
   assign unit_wake[UNIT_LRX]   = |phy_rx_valid_i;

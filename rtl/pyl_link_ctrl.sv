@@ -28,6 +28,7 @@ module pyl_link_ctrl
     input  hdr_t                    sent_hdr_i,
     output lc_fields_t              lc_o,
     output logic                    nak_sent_o,
+    output seq_t                    nak_sent_seq_o,
     output logic                    ctrl_req_o,
     output logic                    ack_valid_o,
     output seq_t                    ack_seq_o,
@@ -79,6 +80,9 @@ module pyl_link_ctrl
   seq_t                     nak_done_seq_d;
   logic                     pmsg_done_q;
   logic                     pmsg_done_d;
+  logic                     nak_sent;
+  logic                     pmsg_sent;
+  seq_t                     nak_sent_seq;
 
   // Report triggers
   logic                     dup_seen_q;
@@ -93,8 +97,22 @@ module pyl_link_ctrl
   flit_count_t              rx_flits_d;
   flit_count_t              flit_limit;
   logic                     progress;
-  logic                     nak_waiting;
-  logic                     pmsg_waiting;
+
+  // Registered outputs
+  lc_fields_t               lc_q;
+  lc_fields_t               lc_d;
+  logic                     nak_sent_q;
+  seq_t                     nak_sent_seq_q;
+  logic                     pmsg_sent_q;
+  logic                     pmsg_seen_q;
+  logic                     ctrl_req_q;
+  logic                     ctrl_req_d;
+  logic                     report_pending_q;
+  logic                     idle_q;
+  logic                     idle_d;
+  logic                     progress_next;
+  logic                     nak_waiting_next;
+  logic                     pmsg_waiting_next;
 
   // ===========================================================================
   // Received link-control fields
@@ -137,19 +155,9 @@ module pyl_link_ctrl
   assign sent_link = sent_valid_i
                   && ((sent_hdr_i.ftype == FLIT_PAYLOAD) || (sent_hdr_i.ftype == FLIT_CONTROL));
 
-  // A NAK or power message that has left is masked until its source moves on
-  assign nak_waiting = trk_nak_valid_i && !(nak_done_q && (trk_nak_seq_i == nak_done_seq_q));
-  assign pmsg_waiting = pmsg_valid_i && !pmsg_done_q;
-
-  always_comb begin
-    lc_o.ack    = trk_ack_seq_i;
-    lc_o.nak    = nak_waiting ? nak_t'(trk_nak_seq_i - trk_ack_seq_i) : '0;
-    lc_o.credit = trk_credit_i;
-    lc_o.pmsg   = pmsg_waiting ? pmsg_i : PMSG_NONE;
-  end
-
-  assign nak_sent_o  = sent_link && (sent_hdr_i.nak != '0);
-  assign pmsg_sent_o = sent_link && (sent_hdr_i.pmsg != PMSG_NONE);
+  assign nak_sent = sent_link && (sent_hdr_i.nak != '0);
+  assign pmsg_sent = sent_link && (sent_hdr_i.pmsg != PMSG_NONE);
+  assign nak_sent_seq = sent_hdr_i.ack + seq_t'(sent_hdr_i.nak);
 
   always_comb begin
     reported_ack_d    = reported_ack_q;
@@ -161,11 +169,11 @@ module pyl_link_ctrl
       reported_ack_d    = sent_hdr_i.ack;
       reported_credit_d = sent_hdr_i.credit;
     end
-    if (nak_sent_o) begin
+    if (nak_sent) begin
       nak_done_d     = 1'b1;
-      nak_done_seq_d = sent_hdr_i.ack + seq_t'(sent_hdr_i.nak);
+      nak_done_seq_d = nak_sent_seq;
     end
-    if (pmsg_sent_o) begin
+    if (pmsg_sent) begin
       pmsg_done_d = 1'b1;
     end
     if (restart_i) begin
@@ -234,11 +242,57 @@ module pyl_link_ctrl
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign ctrl_req_o = link_up_i && (nak_waiting || pmsg_waiting || credit_answer_q || force_q
-                   || (bound_q && progress) || ((rx_flits_q >= flit_limit) && progress));
 
-  assign report_pending_o = progress;
-  assign idle_o = !progress && !nak_waiting && !pmsg_valid_i && !credit_answer_q && !force_q;
+  // Every output leaves from a register, computed from the state after this
+  // edge, so a header that just left is already masked. A NAK or power message
+  // that has left stays masked until its source moves on.
+  assign progress_next = (trk_ack_seq_i != reported_ack_d) || (trk_credit_i != reported_credit_d)
+                      || dup_seen_d;
+  assign nak_waiting_next = trk_nak_valid_i && !(nak_done_d && (trk_nak_seq_i == nak_done_seq_d));
+  assign pmsg_waiting_next = pmsg_valid_i && !pmsg_done_d;
+
+  always_comb begin
+    lc_d.ack    = trk_ack_seq_i;
+    lc_d.nak    = nak_waiting_next ? nak_t'(trk_nak_seq_i - trk_ack_seq_i) : '0;
+    lc_d.credit = trk_credit_i;
+    lc_d.pmsg   = pmsg_waiting_next ? pmsg_i : PMSG_NONE;
+  end
+
+  assign ctrl_req_d = link_up_i && (nak_waiting_next || pmsg_waiting_next || credit_answer_d
+                   || force_d || (bound_d && progress_next)
+                   || ((rx_flits_d >= flit_limit) && progress_next));
+  assign idle_d = !progress_next && !nak_waiting_next && !pmsg_valid_i && !credit_answer_d
+               && !force_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lc_q             <= '{ack: '1, nak: '0, credit: '0, pmsg: PMSG_NONE};
+      nak_sent_q       <= 1'b0;
+      nak_sent_seq_q   <= '0;
+      pmsg_sent_q      <= 1'b0;
+      pmsg_seen_q      <= 1'b0;
+      ctrl_req_q       <= 1'b0;
+      report_pending_q <= 1'b0;
+      idle_q           <= 1'b1;
+    end else begin
+      lc_q             <= lc_d;
+      nak_sent_q       <= nak_sent && !restart_i;
+      nak_sent_seq_q   <= nak_sent_seq;
+      pmsg_sent_q      <= pmsg_sent && !restart_i;
+      pmsg_seen_q      <= pmsg_valid_i;
+      ctrl_req_q       <= ctrl_req_d;
+      report_pending_q <= progress_next;
+      idle_q           <= idle_d;
+    end
+  end
+
+  assign lc_o = lc_q;
+  assign nak_sent_o = nak_sent_q;
+  assign nak_sent_seq_o = nak_sent_seq_q;
+  assign pmsg_sent_o = pmsg_sent_q;
+  assign ctrl_req_o = ctrl_req_q;
+  assign report_pending_o = report_pending_q;
+  assign idle_o = idle_q;
 
   assign ack_valid_o = ack_valid_q;
   assign ack_seq_o = ack_seq_q;
@@ -251,9 +305,13 @@ module pyl_link_ctrl
   assign last_seq_valid_o = last_seq_valid_q;
   assign last_seq_o = last_seq_q;
 
-  // Clocked while an event pulse must clear or a sent mask waits for its source
+  // The unit is woken whenever a tracker output, the power message or a header
+  // changes. It stays clocked while a pulse must clear, a sent mask waits for
+  // its source, a power message is shown or a control flit is requested, so
+  // the registered outputs follow a source that falls without a wake.
   assign busy_o = ack_valid_q || nak_valid_q || credit_valid_q || pmsg_rx_valid_q
-               || last_seq_valid_q || nak_done_q || pmsg_done_q;
+               || last_seq_valid_q || nak_done_q || pmsg_done_q || nak_sent_q || pmsg_sent_q
+               || pmsg_seen_q || ctrl_req_q;
 
   // ===========================================================================
   // Assertions
@@ -267,14 +325,21 @@ module pyl_link_ctrl
   // NAK offset fits 1 to 64
   `PYL_ASSERT(
       a_nak_offset,
-      nak_waiting |-> ((trk_nak_seq_i - trk_ack_seq_i) != '0) && ((trk_nak_seq_i - trk_ack_seq_i) <= seq_t'(WINDOW)))
+      nak_waiting_next |-> ((trk_nak_seq_i - trk_ack_seq_i) != '0) && ((trk_nak_seq_i - trk_ack_seq_i) <= seq_t'(WINDOW)))
 
   // Events in the order the header gave them
   `PYL_ASSERT(a_nak_with_ack, nak_valid_o |-> ack_valid_o)
   `PYL_ASSERT(a_credit_with_ack, credit_valid_o == ack_valid_o)
-  `PYL_ASSERT(a_pmsg_once, pmsg_sent_o |-> !pmsg_done_q)
+  `PYL_ASSERT(a_pmsg_once, pmsg_sent |-> !pmsg_done_q)
+  `PYL_ASSERT(a_nak_once, nak_sent_o |=> !nak_sent_o)
 
-  `PYL_COVER(c_nak_masked, trk_nak_valid_i && !nak_waiting)
+  // A header never carries a NAK or power message whose sent mask is set
+  `PYL_ASSERT(
+      a_lc_nak_masked,
+      (lc_o.nak != '0) |-> !(nak_done_q && (nak_done_seq_q == seq_t'(lc_o.ack + seq_t'(lc_o.nak)))))
+  `PYL_ASSERT(a_lc_pmsg_masked, (lc_o.pmsg != PMSG_NONE) |-> !pmsg_done_q)
+
+  `PYL_COVER(c_nak_masked, trk_nak_valid_i && !nak_waiting_next)
   `PYL_COVER(c_credit_answer, credit_answer_q && ctrl_req_o)
   `PYL_COVER(c_flit_bound, (rx_flits_q >= flit_limit) && progress)
 

@@ -7,39 +7,41 @@
 module pyl_rx_tracker
   import pyl_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic link_up_i,
-  input logic restart_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic link_up_i,
+    input logic restart_i,
 
-  // Decoder verdicts
-  input logic     flit_valid_i,
-  input logic     flit_good_i,
-  input rx_flit_t flit_i,
+    // Decoder verdicts
+    input logic     flit_valid_i,
+    input logic     flit_good_i,
+    input rx_flit_t flit_i,
 
-  // Link control
-  input  logic    last_seq_valid_i,
-  input  seq_t    last_seq_i,
-  input  logic    nak_sent_i,
-  input  logic    nak_timeout_i,
-  output logic    nak_timer_run_o,
-  output logic    nak_timer_restart_o,
-  output seq_t    ack_seq_o,
-  output logic    nak_valid_o,
-  output seq_t    nak_seq_o,
-  output credit_t credit_o,
-  output logic    dup_o,
+    // Link control
+    input  logic    last_seq_valid_i,
+    input  seq_t    last_seq_i,
+    input  logic    nak_sent_i,
+    input  seq_t    nak_sent_seq_i,
+    input  logic    nak_timeout_i,
+    output logic    nak_timer_run_o,
+    output logic    nak_timer_restart_o,
+    output seq_t    ack_seq_o,
+    output logic    nak_valid_o,
+    output seq_t    nak_seq_o,
+    output credit_t credit_o,
+    output logic    dup_o,
+    output logic    lc_update_o,
 
-  // Unpacker hand-off
-  output logic     up_valid_o,
-  input  logic     up_ready_i,
-  output up_flit_t up_flit_o,
-  input  logic     up_done_i,
+    // Unpacker hand-off
+    output logic     up_valid_o,
+    input  logic     up_ready_i,
+    output up_flit_t up_flit_o,
+    input  logic     up_done_i,
 
-  output logic empty_o,
-  output logic dup_event_o,
-  output logic proto_drop_o,
-  output logic busy_o
+    output logic empty_o,
+    output logic dup_event_o,
+    output logic proto_drop_o,
+    output logic busy_o
 );
 
   // ===========================================================================
@@ -140,6 +142,12 @@ module pyl_rx_tracker
   win_idx_t   nak_offset_d;
   logic       nak_restart_q;
   logic       nak_restart_d;
+  logic       late_mark_q;
+  logic       late_mark_d;
+  seq_t       late_seq_q;
+  seq_t       late_seq_d;
+  logic       lc_update_q;
+  logic       lc_update_d;
 
   // Registered verdict
   logic       store_q;
@@ -237,6 +245,10 @@ module pyl_rx_tracker
   logic                     last_in_window;
   win_mask_t                last_seen;
   win_mask_t                nak_bit;
+  logic                     nak_now;
+  seq_t                     late_offset;
+  logic                     late_hit;
+  win_mask_t                late_bit;
   win_mask_t                rcvd_next;
   win_mask_t                naked_next;
   win_mask_t                eligible;
@@ -262,9 +274,16 @@ module pyl_rx_tracker
   assign last_in_window = last_offset[SEQ_W-1:WIN_IDX_W] == '0;
   assign last_seen      = (last_apply && last_in_window) ? upto(last_offset[WIN_IDX_W-1:0]) : '0;
 
-  assign nak_bit        = (nak_sent_i && nak_valid_q) ? onehot(nak_offset_q) : '0;
+  // A sent NAK is marked at once when it is still the one presented. Otherwise the
+  // presented NAK moved while the header was in flight, and the sent sequence is
+  // marked a cycle later if that flit is still missing.
+  assign nak_now        = nak_sent_i & nak_valid_q & (nak_sent_seq_i == nak_seq_q);
+  assign nak_bit        = nak_now ? onehot(nak_offset_q) : '0;
+  assign late_offset    = late_seq_q - base_q;
+  assign late_hit       = late_mark_q & (late_offset[SEQ_W-1:WIN_IDX_W] == '0);
+  assign late_bit       = late_hit ? (onehot(late_offset[WIN_IDX_W-1:0]) & seen_q & ~rcvd_q) : '0;
   assign rcvd_next      = rcvd_q | store_bit;
-  assign naked_next     = ((nak_timeout_i ? '0 : naked_q) | nak_bit) & ~store_bit;
+  assign naked_next     = ((nak_timeout_i ? '0 : naked_q) | nak_bit | late_bit) & ~store_bit;
 
   // Oldest missing flit not yet NAKed
   assign eligible       = seen_q & ~rcvd_next & ~naked_next;
@@ -290,6 +309,8 @@ module pyl_rx_tracker
     nak_seq_d     = base_q + seq_t'(nak_find[WIN_IDX_W-1:0]);
     nak_offset_d  = nak_find[WIN_IDX_W-1:0] - win_idx_t'(shift);
     nak_restart_d = nak_sent_i & nak_valid_q;
+    late_mark_d   = nak_sent_i & ~nak_now;
+    late_seq_d    = nak_sent_i ? nak_sent_seq_i : late_seq_q;
 
     // A bypassed flit can be done in the cycle its store lands, so the free wins
     held_d        = held_q;
@@ -327,16 +348,16 @@ module pyl_rx_tracker
   assign ram_wdata = write_entry[write_row*ROW_W+:ROW_W];
 
   pyl_ram_1r1w #(
-    .DEPTH(RAM_DEPTH),
-    .WIDTH(ROW_W)
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(ROW_W)
   ) u_ram (
-    .clk_i  (clk_i),
-    .we_i   (ram_we),
-    .waddr_i(ram_waddr),
-    .wdata_i(ram_wdata),
-    .re_i   (ram_re),
-    .raddr_i(ram_raddr),
-    .rdata_o(ram_rdata)
+      .clk_i  (clk_i),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
   );
 
   always_comb begin
@@ -399,6 +420,10 @@ module pyl_rx_tracker
     credit_d = credit_q + credit_t'(up_done_i);
   end
 
+  // Link control samples the ACK, NAK and credit a cycle after they move
+  assign lc_update_d = (shift != '0) | up_done_i | (nak_valid_d != nak_valid_q)
+                     | (nak_valid_d & (nak_seq_d != nak_seq_q));
+
   always_comb begin
     read_entry = rx_entry_t'({ram_rdata, stage_q});
     if (stage_valid_q) begin
@@ -434,6 +459,9 @@ module pyl_rx_tracker
       nak_seq_q      <= '0;
       nak_offset_q   <= '0;
       nak_restart_q  <= 1'b0;
+      late_mark_q    <= 1'b0;
+      late_seq_q     <= '0;
+      lc_update_q    <= 1'b0;
       store_q        <= 1'b0;
       store_offset_q <= '0;
       store_index_q  <= '0;
@@ -465,6 +493,8 @@ module pyl_rx_tracker
       last_valid_q   <= 1'b0;
       nak_valid_q    <= 1'b0;
       nak_restart_q  <= 1'b0;
+      late_mark_q    <= 1'b0;
+      lc_update_q    <= 1'b1;
       store_q        <= 1'b0;
       bypass_q       <= 1'b0;
       dup_q          <= 1'b0;
@@ -492,6 +522,9 @@ module pyl_rx_tracker
       nak_seq_q      <= nak_seq_d;
       nak_offset_q   <= nak_offset_d;
       nak_restart_q  <= nak_restart_d;
+      late_mark_q    <= late_mark_d;
+      late_seq_q     <= late_seq_d;
+      lc_update_q    <= lc_update_d;
       store_q        <= store_d;
       store_offset_q <= store_offset_d;
       store_index_q  <= store_index_d;
@@ -530,6 +563,7 @@ module pyl_rx_tracker
   assign nak_timer_restart_o = nak_restart_q;
   assign credit_o = credit_q;
   assign dup_o = dup_q;
+  assign lc_update_o = lc_update_q | dup_q;
   assign dup_event_o = dup_q;
   assign proto_drop_o = drop_q;
 
@@ -538,7 +572,7 @@ module pyl_rx_tracker
   // Work in flight, or a pulse or an ACK step still to come
   assign busy_o = store_q | bypass_q | write_active_q | read_active_q | capture_q | stage_valid_q
                 | dirty_q | last_valid_q | (run_valid_q & (run_len_q != '0))
-                | dup_q | drop_q | nak_restart_q;
+                | dup_q | drop_q | nak_restart_q | late_mark_q | lc_update_q;
 
   // ===========================================================================
   // Assertions
@@ -585,6 +619,7 @@ module pyl_rx_tracker
   `PYL_ASSERT(write_own, (ram_we && held_q[write_target]) |-> (write_index_q == write_target))
   `PYL_ASSERT(read_held, ram_re |-> held_q[read_target])
   `PYL_ASSERT(credit_bound, up_done_i |-> (hand_q != free_q))
+  `PYL_ASSERT(late_mark_missing, (late_bit & ~(seen_q & ~rcvd_q)) == '0)
   `PYL_ASSERT(nak_missing, nak_valid_q |-> nak_in_gap)
   `PYL_ASSERT(nak_seq, nak_valid_q |-> (nak_seq_q == seq_t'(base_q + seq_t'(nak_offset_q))))
 
@@ -599,6 +634,7 @@ module pyl_rx_tracker
   `PYL_ASSERT_KNOWN(nak_known, {nak_valid_o, nak_seq_o, ack_seq_o, credit_o})
   `PYL_ASSERT_KNOWN(event_known, {dup_o, proto_drop_o, empty_o, busy_o})
   `PYL_COVER(bypass_taken, bypass)
+  `PYL_COVER(nak_marked_late, late_bit != '0)
   `PYL_COVER(stage_taken, stage_take)
   `PYL_COVER(long_run, shift > win_count_t'(1))
   // An in-order store steps the ACK by one, so the longest run step is the 63 held behind it

@@ -137,12 +137,18 @@ module tb_retry;
   seq_t                    tk_nak_seq;
   credit_t                 tk_credit;
   logic                    tk_dup;
+  logic                    tk_update;
 
   // Wake terms as at the top level, the tracker stands in for its own busy
   assign retry_wake = pk_flit_valid | ctrl_req | init_req | lc_ack_valid | lc_nak_valid
                     | lc_credit_valid | replay_timeout | restart | retrain_replay;
   assign lctrl_wake = dec_flit_valid | enc_sent_valid | pmsg_valid | report_force | ack_bound
-                    | restart | tk_dup;
+                    | restart | tk_update;
+
+  // The tracker wakes the link controller in the cycle after its outputs moved
+  logic [$bits(seq_t)*2+$bits(credit_t):0] tk_prev;
+  always @(posedge clk) tk_prev <= {tk_ack_seq, tk_nak_valid, tk_nak_seq, tk_credit};
+  assign tk_update = tk_dup || (tk_prev != {tk_ack_seq, tk_nak_valid, tk_nak_seq, tk_credit});
 
   pyl_clk_gate u_gate_retry (
       .clk_i    (clk),
@@ -1439,7 +1445,7 @@ module tb_retry;
     // NAK carried by exactly one header
     tk_nak_valid <= 1'b1;
     tk_nak_seq   <= tk_ack_seq + 10'd5;
-    wait_cycles(1);
+    wait_cycles(2);
     if (!ctrl_req || lc_fields.nak != 7'd5) fail("NAK not offered");
     wait_cycles(30);
     if (lc_nak_headers != 1) fail($sformatf("NAK carried by %0d headers", lc_nak_headers));

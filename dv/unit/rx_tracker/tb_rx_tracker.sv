@@ -31,6 +31,7 @@ module tb_rx_tracker;
   int    pause;
   int    restarts;
   int    resets;
+  int    stale_nak;
 
   // ===========================================================================
   // Clock, reset and the unit clock gate
@@ -62,6 +63,7 @@ module tb_rx_tracker;
   logic     last_seq_valid;
   seq_t     last_seq;
   logic     nak_sent;
+  seq_t     nak_sent_seq;
   logic     nak_timeout;
   logic     nak_timer_run;
   logic     nak_timer_restart;
@@ -70,6 +72,7 @@ module tb_rx_tracker;
   seq_t     nak_seq;
   credit_t  credit;
   logic     dup;
+  logic     lc_update;
   logic     up_valid;
   logic     up_ready;
   up_flit_t up_flit;
@@ -100,6 +103,7 @@ module tb_rx_tracker;
     .last_seq_valid_i    (last_seq_valid),
     .last_seq_i          (last_seq),
     .nak_sent_i          (nak_sent),
+    .nak_sent_seq_i      (nak_sent_seq),
     .nak_timeout_i       (nak_timeout),
     .nak_timer_run_o     (nak_timer_run),
     .nak_timer_restart_o (nak_timer_restart),
@@ -108,6 +112,7 @@ module tb_rx_tracker;
     .nak_seq_o           (nak_seq),
     .credit_o            (credit),
     .dup_o               (dup),
+    .lc_update_o         (lc_update),
     .up_valid_o          (up_valid),
     .up_ready_i          (up_ready),
     .up_flit_o           (up_flit),
@@ -197,6 +202,10 @@ module tb_rx_tracker;
   longint  rtx_due [$];
   int      nak_timer;
 
+  // Sent NAK to mark a cycle late, -1 for none
+  int      late_abs;
+  int      late_count;
+
   // Header in flight in the link-control model
   bit      header_busy;
   bit      header_nak_valid;
@@ -235,6 +244,7 @@ module tb_rx_tracker;
     rtx_abs.delete();
     rtx_due.delete();
     nak_timer   = 0;
+    late_abs    = -1;
     header_busy = 1'b0;
   endfunction
 
@@ -380,16 +390,27 @@ module tb_rx_tracker;
           m_dones++;
         end
 
-        // NAK timeout, then a NAK sent in the same cycle, which stays NAKed
+        // NAK timeout, then a NAK marked in the same cycle, which stays NAKed. A sent NAK
+        // that is no longer the one presented is marked a cycle later if still missing.
         if (nak_timeout) begin
           last_event = cycle;
           m_naked.delete();
         end
-        if (nak_sent && nak_valid) begin
+        if (late_abs >= 0) begin
+          if (!m_rcvd.exists(late_abs) && late_abs > m_ack && late_abs <= m_hi)
+            m_naked[late_abs] = 1'b1;
+          late_abs = -1;
+        end
+        if (nak_sent) begin
           last_event = cycle;
-          nak_abs = abs_near_ack(nak_seq);
-          if (!m_rcvd.exists(nak_abs)) m_naked[nak_abs] = 1'b1;
-          exp_timer_restart = 1'b1;
+          nak_abs = abs_near_ack(nak_sent_seq);
+          if (nak_valid && nak_seq == nak_sent_seq) begin
+            if (!m_rcvd.exists(nak_abs)) m_naked[nak_abs] = 1'b1;
+          end else begin
+            late_abs = nak_abs;
+            late_count++;
+          end
+          if (nak_valid) exp_timer_restart = 1'b1;
           rtx_abs.push_back(nak_abs);
           rtx_due.push_back(cycle + longint'(nak_rtt));
         end
@@ -441,7 +462,10 @@ module tb_rx_tracker;
       end else if (header_busy && cycle >= header_leave) begin
         header_busy = 1'b0;
         header_next = cycle + longint'(urange(2, 6));
-        if (header_nak_valid && nak_valid && nak_seq == header_nak_seq) nak_sent <= 1'b1;
+        if (header_nak_valid && (stale_nak != 0 || (nak_valid && nak_seq == header_nak_seq))) begin
+          nak_sent     <= 1'b1;
+          nak_sent_seq <= header_nak_seq;
+        end
       end
       if (nak_timer >= nak_timeout_cycles) begin
         nak_timeout <= 1'b1;
@@ -800,6 +824,7 @@ module tb_rx_tracker;
     if (!$value$plusargs("burst=%d", burst)) burst = 0;
     if (!$value$plusargs("pause=%d", pause)) pause = 40;
     if (!$value$plusargs("restarts=%d", restarts)) restarts = 0;
+    if (!$value$plusargs("stale_nak=%d", stale_nak)) stale_nak = 0;
     if (!$value$plusargs("resets=%d", resets)) resets = 0;
     rng_state = 64'h9e37_79b9_7f4a_7c15 ^ 64'(seed);
     if (reorder < 1) reorder = 1;
@@ -811,6 +836,7 @@ module tb_rx_tracker;
     flit_valid     = 1'b0;
     flit_good      = 1'b0;
     flit           = '0;
+    nak_sent_seq   = '0;
     cycle          = 0;
     last_verdict   = 0;
     header_next    = 0;
@@ -824,6 +850,7 @@ module tb_rx_tracker;
     store_count    = 0;
     bypass_count   = 0;
     stage_count    = 0;
+    late_count     = 0;
     bypass_worst   = 0;
     span_worst     = 0;
     occupancy_worst = 0;
@@ -846,7 +873,8 @@ module tb_rx_tracker;
     if (busy) fail("busy_o high with nothing to do");
     $display("stored %0d, bypassed %0d, from the buffer %0d, duplicates %0d, drops %0d",
              store_count, bypass_count, stage_count, dup_count, drop_count);
-    $display("widest gap %0d, most entries held %0d", span_worst, occupancy_worst);
+    $display("widest gap %0d, most entries held %0d, NAKs marked late %0d", span_worst,
+             occupancy_worst, late_count);
     $display("MEASURE trk_bypass_cycles %0d (verdict to hand-off, worst of %0d bypassed flits)",
              bypass_worst, bypass_count);
     $display("PASS %s", test_name);
