@@ -1124,20 +1124,23 @@ direction of the data.
      - Beats with start and end marks, no backpressure, and an abort pulse for
        a partial flit already partly passed on
    * - ``pyl_rx_decoder``
-     - tracker, link controller, manager
+     - tracker, unpacker, link controller, manager
      - One verdict pulse per flit (good or not) with the corrected header and
        payload (``rx_flit_t``), held until the next verdict, which comes at
        least four cycles later
    * - ``pyl_rx_tracker``
      - ``pyl_rx_unpacker``
-     - Flits in sequence order (``up_flit_t``) with valid and ready. The next
-       in-order flit goes straight from the decoder's hold register in its
-       verdict cycle when the unpacker is ready, so ``up_valid_o`` depends on
-       ``up_ready_i``, which never depends on the valid
+     - Flits from the buffer in sequence order (``up_flit_t``) with valid and
+       ready. While no older flit waits, the tracker instead opens the bypass
+       and gives the next expected sequence number. The unpacker then takes a
+       good payload flit with that number straight from the decoder's hold
+       register in its verdict cycle, when its ready is high. The ready
+       depends only on the unpacker's state.
    * - ``pyl_rx_unpacker``
      - ``pyl_rx_tracker``
      - One done pulse per flit fully delivered at the receive port, which
-       frees its entry and returns one credit
+       frees its entry and returns one credit, and a pulse in the cycle after
+       each flit taken from the decoder
    * - ``pyl_rx_tracker``
      - ``pyl_link_ctrl``
      - Cumulative ACK, the NAK to send, the running credit count, a pulse per

@@ -89,6 +89,10 @@ module pyl_fv_rx_tracker
   logic     nak_timer_restart;
   logic     dup;
   logic     lc_update;
+  logic     bypass_open;
+  seq_t     bypass_seq;
+  logic     bypass_take;
+  logic     taken_q;
   logic     empty;
   logic     dup_event;
   logic     proto_drop;
@@ -118,6 +122,9 @@ module pyl_fv_rx_tracker
       .up_valid_o         (up_valid),
       .up_ready_i         (up_ready_i),
       .up_flit_o          (up_flit),
+      .bypass_open_o      (bypass_open),
+      .bypass_seq_o       (bypass_seq),
+      .bypass_taken_i     (taken_q),
       .up_done_i          (up_done_i),
       .empty_o            (empty),
       .dup_event_o        (dup_event),
@@ -162,9 +169,11 @@ module pyl_fv_rx_tracker
   win_idx_t               wrote_index_q;
   row_idx_t               wrote_row_q;
 
-  assign up_take = up_valid & up_ready_i & ~restart_i;
-  assign up_tag = up_flit.payload[SEQ_W-1:0];
+  // The unpacker takes the next in-order flit from the verdict while the bypass is open
   assign arrive = flit_valid_i & flit_good_i & link_up_i & ~restart_i & (ftype_i == FLIT_PAYLOAD);
+  assign bypass_take = arrive & bypass_open & (seq_i == bypass_seq) & up_ready_i;
+  assign up_take = (up_valid & up_ready_i & ~restart_i) | bypass_take;
+  assign up_tag = bypass_take ? seq_i : up_flit.payload[SEQ_W-1:0];
 
   // A bypassed flit is handed over in its verdict cycle
   assign got = got_q | (arrive & (seq_i == watch_q));
@@ -187,6 +196,7 @@ module pyl_fv_rx_tracker
     if (!rst_ni) begin
       gap_q         <= GAP_W'(GAP - 1);
       restart_q     <= 1'b0;
+      taken_q       <= 1'b0;
       hand_q        <= '0;
       done_q        <= '0;
       owed_q        <= '0;
@@ -204,6 +214,7 @@ module pyl_fv_rx_tracker
         gap_q <= gap_q + 1'b1;
       end
       restart_q     <= restart_i;
+      taken_q       <= bypass_take;
       ack_q         <= ack_seq;
       wrote_q       <= u_dut.ram_we & ~restart_i;
       wrote_index_q <= write_index;
@@ -276,7 +287,7 @@ module pyl_fv_rx_tracker
       // Hand-off in sequence order, of received flits, each once, with its own data
       ap_up_order : assert (!up_take || (up_tag == hand_q));
       ap_up_rows :
-      assert (!up_take || ((up_flit.payload[1*ROW_W+:SEQ_W] == up_tag)
+      assert (!up_take || bypass_take || ((up_flit.payload[1*ROW_W+:SEQ_W] == up_tag)
                                     && (up_flit.payload[2*ROW_W+:SEQ_W] == up_tag)
                                     && (up_flit.payload[3*ROW_W+:SEQ_W] == up_tag)));
       ap_up_received : assert (!(up_take && (up_tag == watch_q)) || got);

@@ -179,7 +179,8 @@ module pyl_sva_rx_tracker
 
 endmodule
 
-// Checker in every tracker, the flit on the hand-off port named by its stored sequence
+// Checker in every tracker, the flit on the hand-off port named by its stored sequence. The
+// unpacker takes a bypassed flit from the verdict in its verdict cycle, so it counts there.
 bind pyl_rx_tracker pyl_sva_rx_tracker #(
     .RAM_ADDR_W(RAM_ADDR_W)
 ) u_sva_rx_tracker (
@@ -190,7 +191,7 @@ bind pyl_rx_tracker pyl_sva_rx_tracker #(
     .flit_valid_i  (flit_valid_i),
     .flit_good_i   (flit_good_i),
     .flit_i        (flit_i),
-    .up_valid_i    (up_valid_o),
+    .up_valid_i    (up_valid_o | (payload & (flit_i.hdr.seq == base_q) & bypass_open_q)),
     .up_ready_i    (up_ready_i),
     .up_seq_i      (stage_valid_q ? read_entry.seq : flit_i.hdr.seq),
     .up_done_i     (up_done_i),

@@ -166,6 +166,9 @@ module pyl_link
   logic       tk_up_valid;
   logic       tk_up_ready;
   up_flit_t   tk_up_flit;
+  logic       tk_bypass_open;
+  seq_t       tk_bypass_seq;
+  logic       up_bypass_taken;
   logic       up_flit_done;
   logic       up_empty;
 
@@ -350,6 +353,9 @@ module pyl_link
     .up_valid_o          (tk_up_valid),
     .up_ready_i          (tk_up_ready),
     .up_flit_o           (tk_up_flit),
+    .bypass_open_o       (tk_bypass_open),
+    .bypass_seq_o        (tk_bypass_seq),
+    .bypass_taken_i      (up_bypass_taken),
     .up_done_i           (up_flit_done),
     .empty_o             (tk_empty),
     .dup_event_o         (events.dup),
@@ -360,11 +366,18 @@ module pyl_link
   pyl_rx_unpacker u_rx_unpacker (
     .clk_i            (unit_clk[UNIT_UNPK]),
     .rst_ni           (rst_ni),
+    .link_up_i        (link_up),
     .restart_i        (restart),
     .flit_valid_i     (tk_up_valid),
     .flit_ready_o     (tk_up_ready),
     .flit_i           (tk_up_flit),
     .flit_done_o      (up_flit_done),
+    .verdict_valid_i  (dec_flit_valid),
+    .verdict_good_i   (dec_flit_good),
+    .verdict_flit_i   (dec_flit),
+    .bypass_open_i    (tk_bypass_open),
+    .bypass_seq_i     (tk_bypass_seq),
+    .bypass_taken_o   (up_bypass_taken),
     .m_axis_tdata_o   (m_axis_tdata_o),
     .m_axis_tkeep_o   (m_axis_tkeep_o),
     .m_axis_tuser_o   (m_axis_tuser_o),
@@ -484,8 +497,8 @@ module pyl_link
   assign unit_wake[UNIT_LRX]   = |phy_rx_valid_i;
   assign unit_wake[UNIT_DEC]   = lr_beat_valid | lr_abort;
   assign unit_wake[UNIT_TRK]   = dec_flit_valid | up_flit_done | lc_last_seq_valid | lc_nak_sent
-                               | nak_timeout | restart;
-  assign unit_wake[UNIT_UNPK]  = tk_up_valid | restart;
+                               | nak_timeout | restart | up_bypass_taken;
+  assign unit_wake[UNIT_UNPK]  = tk_up_valid | restart | (dec_flit_valid & tk_bypass_open);
   assign unit_wake[UNIT_REGS]  = psel_i | (|events);
 
 endmodule

@@ -36,6 +36,9 @@ module pyl_rx_tracker
     output logic     up_valid_o,
     input  logic     up_ready_i,
     output up_flit_t up_flit_o,
+    output logic     bypass_open_o,
+    output seq_t     bypass_seq_o,
+    input  logic     bypass_taken_i,
     input  logic     up_done_i,
 
     output logic empty_o,
@@ -156,8 +159,6 @@ module pyl_rx_tracker
   win_idx_t   store_offset_d;
   win_idx_t   store_index_q;
   win_idx_t   store_index_d;
-  logic       bypass_q;
-  logic       bypass_d;
   logic       dup_q;
   logic       dup_d;
   logic       drop_q;
@@ -188,6 +189,8 @@ module pyl_rx_tracker
   row_idx_t   capture_row_d;
   logic       stage_valid_q;
   logic       stage_valid_d;
+  logic       bypass_open_q;
+  logic       bypass_open_d;
   credit_t    credit_q;
   credit_t    credit_d;
 
@@ -204,9 +207,6 @@ module pyl_rx_tracker
   logic       behind;
   logic       held_hit;
   logic       store;
-  logic       base_free;
-  logic       bypass_ready;
-  logic       bypass;
 
   assign hdr           = flit_i.hdr;
   assign index         = hdr.seq[WIN_IDX_W-1:0];
@@ -219,17 +219,10 @@ module pyl_rx_tracker
   assign payload       = payload_type & link_up_i;
   assign store         = payload & in_window & ~held_hit;
 
-  // Next in order with nothing older waiting goes straight to the unpacker. An equality
-  // compare against base_q keeps the subtractor off this path.
-  assign base_free     = ~held_q[base_q[WIN_IDX_W-1:0]];
-  assign bypass_ready  = (fetch_q == base_q) & ~stage_valid_q & ~read_active_q & base_free;
-  assign bypass        = payload & (hdr.seq == base_q) & bypass_ready & up_ready_i;
-
   always_comb begin
     store_d        = store;
     store_offset_d = offset[WIN_IDX_W-1:0];
     store_index_d  = index;
-    bypass_d       = bypass;
     dup_d          = payload & (behind | (in_window & held_hit));
     drop_d         = (payload & ~in_window & ~behind) | reserved_type;
   end
@@ -400,7 +393,7 @@ module pyl_rx_tracker
     capture_d     = ram_re & (ram_raddr[ROW_IDX_W-1:0] != LAST_ROW);
     capture_row_d = ram_raddr[ROW_IDX_W-1:0];
 
-    if (bypass_q) begin
+    if (bypass_taken_i) begin
       fetch_d = fetch_q + seq_t'(1);
     end
     if (read_start) begin
@@ -420,20 +413,18 @@ module pyl_rx_tracker
     credit_d = credit_q + credit_t'(up_done_i);
   end
 
+  // With nothing older waiting, the unpacker takes the next in-order flit straight from the
+  // decoder in its verdict cycle and reports it a cycle later. That flit is stored as well.
+  assign bypass_open_d = (fetch_d == base_d) & ~stage_valid_d & ~read_active_d
+                       & ~held_d[base_d[WIN_IDX_W-1:0]];
+
   // Link control samples the ACK, NAK and credit a cycle after they move
   assign lc_update_d = (shift != '0) | up_done_i | (nak_valid_d != nak_valid_q)
                      | (nak_valid_d & (nak_seq_d != nak_seq_q));
 
-  always_comb begin
-    read_entry = rx_entry_t'({ram_rdata, stage_q});
-    if (stage_valid_q) begin
-      up_flit_o = read_entry.flit;
-    end else begin
-      up_flit_o = '{slots: hdr.slots, first: hdr.first, payload: flit_i.payload};
-    end
-  end
-
-  assign up_valid_o = stage_valid_q | bypass;
+  assign read_entry = rx_entry_t'({ram_rdata, stage_q});
+  assign up_flit_o = read_entry.flit;
+  assign up_valid_o = stage_valid_q;
 
   // Header fields for link control and the entry padding are not used here
   logic unused_fields;
@@ -465,7 +456,6 @@ module pyl_rx_tracker
       store_q        <= 1'b0;
       store_offset_q <= '0;
       store_index_q  <= '0;
-      bypass_q       <= 1'b0;
       dup_q          <= 1'b0;
       drop_q         <= 1'b0;
       write_active_q <= 1'b0;
@@ -479,6 +469,7 @@ module pyl_rx_tracker
       capture_q      <= 1'b0;
       capture_row_q  <= '0;
       stage_valid_q  <= 1'b0;
+      bypass_open_q  <= 1'b1;
       credit_q       <= '0;
     end else if (restart_i) begin
       ack_q          <= SEQ_RESET;
@@ -496,7 +487,6 @@ module pyl_rx_tracker
       late_mark_q    <= 1'b0;
       lc_update_q    <= 1'b1;
       store_q        <= 1'b0;
-      bypass_q       <= 1'b0;
       dup_q          <= 1'b0;
       drop_q         <= 1'b0;
       write_active_q <= 1'b0;
@@ -505,6 +495,7 @@ module pyl_rx_tracker
       read_active_q  <= 1'b0;
       capture_q      <= 1'b0;
       stage_valid_q  <= 1'b0;
+      bypass_open_q  <= 1'b1;
       credit_q       <= '0;
     end else begin
       ack_q          <= ack_d;
@@ -528,7 +519,6 @@ module pyl_rx_tracker
       store_q        <= store_d;
       store_offset_q <= store_offset_d;
       store_index_q  <= store_index_d;
-      bypass_q       <= bypass_d;
       dup_q          <= dup_d;
       drop_q         <= drop_d;
       write_active_q <= write_active_d;
@@ -542,6 +532,7 @@ module pyl_rx_tracker
       capture_q      <= capture_d;
       capture_row_q  <= capture_row_d;
       stage_valid_q  <= stage_valid_d;
+      bypass_open_q  <= bypass_open_d;
       credit_q       <= credit_d;
     end
   end
@@ -564,13 +555,15 @@ module pyl_rx_tracker
   assign credit_o = credit_q;
   assign dup_o = dup_q;
   assign lc_update_o = lc_update_q | dup_q;
+  assign bypass_open_o = bypass_open_q;
+  assign bypass_seq_o = base_q;
   assign dup_event_o = dup_q;
   assign proto_drop_o = drop_q;
 
   assign empty_o = ~|held_q & ~store_q & ~write_active_q & ~read_active_q & ~stage_valid_q;
 
   // Work in flight, or a pulse or an ACK step still to come
-  assign busy_o = store_q | bypass_q | write_active_q | read_active_q | capture_q | stage_valid_q
+  assign busy_o = store_q | write_active_q | read_active_q | capture_q | stage_valid_q
                 | dirty_q | last_valid_q | (run_valid_q & (run_len_q != '0))
                 | dup_q | drop_q | nak_restart_q | late_mark_q | lc_update_q;
 
@@ -580,6 +573,8 @@ module pyl_rx_tracker
 `ifndef SYNTHESIS
   seq_t     hand_q;
   logic     offer_q;
+  logic     bypass_take;
+  logic     bypass_take_q;
   logic     up_take;
   seq_t     up_seq;
   logic     up_behind;
@@ -587,8 +582,10 @@ module pyl_rx_tracker
   win_idx_t read_target;
   logic     nak_in_gap;
 
-  // Sequence of the flit on the hand-off port, and the count handed over
-  assign up_take      = up_valid_o & up_ready_i;
+  // Sequence of the flit handed over, and the count handed over. A bypassed flit is
+  // counted in its verdict cycle, where the unpacker takes it.
+  assign bypass_take  = payload & (hdr.seq == base_q) & bypass_open_q & up_ready_i;
+  assign up_take      = (up_valid_o & up_ready_i) | bypass_take;
   assign up_seq       = stage_valid_q ? read_entry.seq : hdr.seq;
   assign up_behind    = seq_t'(up_seq - base_q) >= seq_t'(SEQ_MOD - WINDOW);
   assign write_target = ram_waddr[RAM_ADDR_W-1:ROW_IDX_W];
@@ -597,10 +594,12 @@ module pyl_rx_tracker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hand_q  <= '0;
-      offer_q <= 1'b0;
+      hand_q        <= '0;
+      offer_q       <= 1'b0;
+      bypass_take_q <= 1'b0;
     end else begin
-      offer_q <= up_valid_o & ~up_ready_i & ~restart_i;
+      offer_q       <= up_valid_o & ~up_ready_i & ~restart_i;
+      bypass_take_q <= bypass_take;
       if (restart_i) begin
         hand_q <= '0;
       end else if (up_take) begin
@@ -614,7 +613,16 @@ module pyl_rx_tracker
   `PYL_ASSERT(up_hold, offer_q |-> up_valid_o)
   `PYL_ASSERT(up_stable, offer_q |-> $stable(up_flit_o))
   `PYL_ASSERT(up_order, up_take |-> (up_seq == hand_q))
-  `PYL_ASSERT(up_in_order, up_take |-> (up_behind || (bypass && (up_seq == base_q))))
+  `PYL_ASSERT(up_in_order, up_take |-> (up_behind || (bypass_take && (up_seq == base_q))))
+  `PYL_ASSERT(up_exclusive, !(up_valid_o && bypass_open_q))
+  `PYL_ASSERT(
+      bypass_open_now,
+      bypass_open_q == ((fetch_q == base_q) & ~stage_valid_q & ~read_active_q & ~held_q[base_q[WIN_IDX_W-1:0]]))
+
+  // The unpacker reports exactly the bypass that the open window allowed, and that flit
+  // is stored as the next in order
+  `PYL_ASSERT(bypass_report, bypass_taken_i == bypass_take_q)
+  `PYL_ASSERT(bypass_stored, bypass_taken_i |-> (store_q && (store_offset_q == '0)))
   `PYL_ASSERT(store_free, store |-> !held_q[index])
   `PYL_ASSERT(write_own, (ram_we && held_q[write_target]) |-> (write_index_q == write_target))
   `PYL_ASSERT(read_held, ram_re |-> held_q[read_target])
@@ -633,7 +641,7 @@ module pyl_rx_tracker
   `PYL_ASSERT_KNOWN(up_valid_known, up_valid_o)
   `PYL_ASSERT_KNOWN(nak_known, {nak_valid_o, nak_seq_o, ack_seq_o, credit_o})
   `PYL_ASSERT_KNOWN(event_known, {dup_o, proto_drop_o, empty_o, busy_o})
-  `PYL_COVER(bypass_taken, bypass)
+  `PYL_COVER(bypass_taken, bypass_taken_i)
   `PYL_COVER(nak_marked_late, late_bit != '0)
   `PYL_COVER(stage_taken, stage_take)
   `PYL_COVER(long_run, shift > win_count_t'(1))

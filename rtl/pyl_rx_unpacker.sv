@@ -7,13 +7,22 @@ module pyl_rx_unpacker
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic link_up_i,
     input logic restart_i,
 
-    // Flits in sequence order
+    // Flits in sequence order from the buffer
     input  logic     flit_valid_i,
     output logic     flit_ready_o,
     input  up_flit_t flit_i,
     output logic     flit_done_o,
+
+    // Next in-order flit straight from the decoder
+    input  logic     verdict_valid_i,
+    input  logic     verdict_good_i,
+    input  rx_flit_t verdict_flit_i,
+    input  logic     bypass_open_i,
+    input  seq_t     bypass_seq_i,
+    output logic     bypass_taken_o,
 
     // Receive AXI4-Stream
     output logic [   AXIS_DATA_W-1:0] m_axis_tdata_o,
@@ -108,10 +117,13 @@ module pyl_rx_unpacker
   // Events
   logic        [           1:0] done_count_q;
   logic                         mismatch_q;
+  logic                         bypass_taken_q;
 
   // ===========================================================================
   // Flit intake and offset check
   // ===========================================================================
+  up_flit_t                     flit;
+  logic                         bypass_hit;
   logic                         take;
   logic                         out_free;
   slot_idx_t                    valid_first;
@@ -121,14 +133,25 @@ module pyl_rx_unpacker
   slot_idx_t                    start_index;
   logic                         abort_new;
 
+  // The buffer never offers a flit while the bypass is open, so the source follows the
+  // registered valid and the verdict only qualifies the take
+  assign flit = flit_valid_i ? flit_i : '{
+          slots: verdict_flit_i.hdr.slots,
+          first: verdict_flit_i.hdr.first,
+          payload: verdict_flit_i.payload
+      };
+  assign bypass_hit = verdict_valid_i & verdict_good_i & link_up_i & bypass_open_i
+                    & (verdict_flit_i.hdr.ftype == FLIT_PAYLOAD)
+                    & (verdict_flit_i.hdr.seq == bypass_seq_i);
+
   assign flit_ready_o = run_q & ~held_q & (done_count_q < 2'd2);
-  assign take         = flit_valid_i & flit_ready_o & ~restart_i;
-  assign out_free     = ~out_valid_q | m_axis_tready_i;
+  assign take = (flit_valid_i | bypass_hit) & flit_ready_o & ~restart_i;
+  assign out_free = ~out_valid_q | m_axis_tready_i;
 
   always_comb begin
-    valid_first    = (flit_i.first < flit_i.slots) ? flit_i.first : NONE_FIRST;
-    expected_first = (remain_q < flit_i.slots) ? remain_q : NONE_FIRST;
-    mismatch       = ~resync_q & (flit_i.first != expected_first);
+    valid_first    = (flit.first < flit.slots) ? flit.first : NONE_FIRST;
+    expected_first = (remain_q < flit.slots) ? remain_q : NONE_FIRST;
+    mismatch       = ~resync_q & (flit.first != expected_first);
     abort_new      = mismatch & (remain_q != '0);
 
     // After a mismatch or a restart, delivery resumes at the offset
@@ -148,10 +171,10 @@ module pyl_rx_unpacker
   count_t      held_count;
   beat_slots_t held_slots;
   beat_parse_t held_parse;
-  count_t      bypass_count;
-  beat_slots_t bypass_slots;
-  beat_parse_t bypass_parse;
-  logic        bypass;
+  count_t      new_count;
+  beat_slots_t new_slots;
+  beat_parse_t new_parse;
+  logic        load_new;
   logic        load_abort;
   logic        load_held;
 
@@ -174,14 +197,13 @@ module pyl_rx_unpacker
     end
     held_parse = parse_beat(lengths_of(held_slots), held_count, remain_q);
 
-    bypass_count = beat_count(flit_i.slots, '0);
-    bypass_slots = flit_i.payload[BEAT_SLOTS*SLOT_W-1:0];
-    bypass_parse =
-        parse_beat(lengths_of(bypass_slots), bypass_count, (resync_q | mismatch) ? '0 : remain_q);
+    new_count = beat_count(flit.slots, '0);
+    new_slots = flit.payload[BEAT_SLOTS*SLOT_W-1:0];
+    new_parse = parse_beat(lengths_of(new_slots), new_count, (resync_q | mismatch) ? '0 : remain_q);
 
     load_abort = ~restart_i & abort_q & out_free;
     load_held = ~restart_i & ~abort_q & held_q & out_free;
-    bypass = take & ~abort_q & ~abort_new & ~skip_all & (start_index == '0) & out_free;
+    load_new = take & ~abort_q & ~abort_new & ~skip_all & (start_index == '0) & out_free;
   end
 
   // ===========================================================================
@@ -246,15 +268,15 @@ module pyl_rx_unpacker
       remain_d    = held_parse.remain;
       next_d      = next_q + next_t'(held_count);
       held_d      = ~out_done_d;
-    end else if (bypass) begin
+    end else if (load_new) begin
       out_load    = 1'b1;
-      out_data_d  = bypass_slots;
-      out_keep_d  = bypass_parse.keep;
-      out_start_d = bypass_parse.start;
-      out_last_d  = bypass_parse.last;
-      out_done_d  = (next_t'(bypass_count) == {1'b0, flit_i.slots});
-      remain_d    = bypass_parse.remain;
-      next_d      = next_t'(bypass_count);
+      out_data_d  = new_slots;
+      out_keep_d  = new_parse.keep;
+      out_start_d = new_parse.start;
+      out_last_d  = new_parse.last;
+      out_done_d  = (next_t'(new_count) == {1'b0, flit.slots});
+      remain_d    = new_parse.remain;
+      next_d      = next_t'(new_count);
       held_d      = ~out_done_d;
     end
     if (out_load) out_valid_d = 1'b1;
@@ -284,6 +306,7 @@ module pyl_rx_unpacker
   end
 
   assign flit_done_o = (done_count_q != '0);
+  assign bypass_taken_o = bypass_taken_q;
   assign first_mismatch_o = mismatch_q;
   assign empty_o = ~out_valid_q & ~held_q & ~abort_q & (done_count_q == '0);
   assign busy_o = ~run_q | out_valid_q | held_q | abort_q | (done_count_q != '0) | mismatch_q;
@@ -293,32 +316,34 @@ module pyl_rx_unpacker
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q        <= 1'b0;
-      count_q      <= '0;
-      next_q       <= '0;
-      held_q       <= 1'b0;
-      remain_q     <= '0;
-      resync_q     <= 1'b0;
-      abort_q      <= 1'b0;
-      out_valid_q  <= 1'b0;
-      out_keep_q   <= '0;
-      out_start_q  <= '0;
-      out_abort_q  <= 1'b0;
-      out_last_q   <= 1'b0;
-      out_done_q   <= 1'b0;
-      done_count_q <= '0;
-      mismatch_q   <= 1'b0;
+      run_q          <= 1'b0;
+      count_q        <= '0;
+      next_q         <= '0;
+      held_q         <= 1'b0;
+      remain_q       <= '0;
+      resync_q       <= 1'b0;
+      abort_q        <= 1'b0;
+      out_valid_q    <= 1'b0;
+      out_keep_q     <= '0;
+      out_start_q    <= '0;
+      out_abort_q    <= 1'b0;
+      out_last_q     <= 1'b0;
+      out_done_q     <= 1'b0;
+      done_count_q   <= '0;
+      mismatch_q     <= 1'b0;
+      bypass_taken_q <= 1'b0;
     end else begin
-      run_q        <= 1'b1;
-      next_q       <= next_d;
-      held_q       <= held_d;
-      remain_q     <= remain_d;
-      resync_q     <= resync_d;
-      abort_q      <= abort_d;
-      out_valid_q  <= out_valid_d;
-      done_count_q <= done_count_d;
-      mismatch_q   <= take & mismatch;
-      if (take) count_q <= flit_i.slots;
+      run_q          <= 1'b1;
+      next_q         <= next_d;
+      held_q         <= held_d;
+      remain_q       <= remain_d;
+      resync_q       <= resync_d;
+      abort_q        <= abort_d;
+      out_valid_q    <= out_valid_d;
+      done_count_q   <= done_count_d;
+      mismatch_q     <= take & mismatch;
+      bypass_taken_q <= take & ~flit_valid_i;
+      if (take) count_q <= flit.slots;
       if (out_load) begin
         out_keep_q  <= out_keep_d;
         out_start_q <= out_start_d;
@@ -332,7 +357,7 @@ module pyl_rx_unpacker
   end
 
   always_ff @(posedge clk_i) begin
-    if (take) flit_q <= flit_i.payload;
+    if (take) flit_q <= flit.payload;
     if (out_load) out_data_q <= out_data_d;
   end
 
@@ -362,7 +387,8 @@ module pyl_rx_unpacker
               (flit_valid_i && !flit_ready_o && !restart_i) |=> flit_valid_i || restart_i)
   `PYL_ASSERT(flit_in_stable, (flit_valid_i && !flit_ready_o && !restart_i) |=> $stable(flit_i)
                               || restart_i)
-  `PYL_ASSERT(flit_in_slots, flit_valid_i |-> flit_i.slots != '0)
+  `PYL_ASSERT(flit_in_slots, take |-> flit.slots != '0)
+  `PYL_ASSERT(bypass_exclusive, !(flit_valid_i && bypass_open_i))
   `PYL_ASSERT(keep_slot_prefix, m_axis_tvalid_o |-> keep_prefix)
   `PYL_ASSERT(keep_nonempty, m_axis_tvalid_o && !m_axis_tuser_o[AXIS_ABORT_BIT] |-> out_keep_q[0])
   `PYL_ASSERT(
@@ -372,10 +398,13 @@ module pyl_rx_unpacker
   `PYL_ASSERT(held_in_flit, held_q |-> next_q < {1'b0, count_q})
   `PYL_ASSERT(resync_parse, resync_q |-> remain_q == '0)
   `PYL_ASSERT(busy_while_valid, m_axis_tvalid_o |-> busy_o)
+  // A taken flit leaves a beat, a held flit or a done, so the report always clears
+  `PYL_ASSERT(busy_after_take, bypass_taken_o |-> busy_o)
   `PYL_ASSERT_KNOWN(tvalid_known, m_axis_tvalid_o)
   `PYL_ASSERT_KNOWN(ready_known, flit_ready_o)
   `PYL_COVER(cover_mismatch, take && mismatch)
-  `PYL_COVER(cover_bypass, bypass)
+  `PYL_COVER(cover_bypass, take && !flit_valid_i)
+  `PYL_COVER(cover_load_new, load_new)
   `PYL_COVER(cover_abort, load_abort)
 
 endmodule

@@ -48,6 +48,13 @@ module tb_packer;
   logic                          up_busy;
   logic                          restart;
 
+  logic                          verdict_valid;
+  logic                          verdict_good;
+  rx_flit_t                      verdict_flit;
+  logic                          bypass_open;
+  seq_t                          bypass_seq;
+  logic                          bypass_taken;
+
   logic     [   AXIS_DATA_W-1:0] m_tdata;
   logic     [   AXIS_KEEP_W-1:0] m_tkeep;
   logic     [AXIS_RX_USER_W-1:0] m_tuser;
@@ -65,7 +72,7 @@ module tb_packer;
   logic                          unpack_clk;
 
   assign pack_en   = gate_all | pk_busy | s_tvalid;
-  assign unpack_en = gate_all | up_busy | up_valid | restart;
+  assign unpack_en = gate_all | up_busy | up_valid | restart | (verdict_valid & bypass_open);
 
   pyl_clk_gate u_pack_gate (
       .clk_i    (clk),
@@ -130,11 +137,18 @@ module tb_packer;
   pyl_rx_unpacker u_unpacker (
       .clk_i           (unpack_clk),
       .rst_ni          (rst_n),
+      .link_up_i       (1'b1),
       .restart_i       (restart),
       .flit_valid_i    (up_valid),
       .flit_ready_o    (up_ready),
       .flit_i          (up_flit),
       .flit_done_o     (up_done),
+      .verdict_valid_i (verdict_valid),
+      .verdict_good_i  (verdict_good),
+      .verdict_flit_i  (verdict_flit),
+      .bypass_open_i   (bypass_open),
+      .bypass_seq_i    (bypass_seq),
+      .bypass_taken_o  (bypass_taken),
       .m_axis_tdata_o  (m_tdata),
       .m_axis_tkeep_o  (m_tkeep),
       .m_axis_tuser_o  (m_tuser),
@@ -180,6 +194,19 @@ module tb_packer;
   logic            up_valid_q;
   up_flit_t        up_flit_q;
 
+  // Decoder side of the hand-off: the head flit offered as a verdict while the buffer is idle
+  int unsigned     bypass_percent;
+  logic            verdict_valid_q;
+  logic            verdict_good_q;
+  rx_flit_t        verdict_flit_q;
+  logic            bypass_open_q;
+  seq_t            head_seq;
+  longint unsigned verdict_next;
+  logic            bypass_take;
+  logic            bypass_expect;
+  longint unsigned bypass_takes;
+  longint unsigned bypass_refusals;
+
   longint unsigned take_time          [2];
   bit              took               [2];
 
@@ -206,8 +233,31 @@ module tb_packer;
   longint unsigned double_closes;
   longint unsigned tail_closes;
 
-  assign up_valid = up_valid_q;
-  assign up_flit  = up_flit_q;
+  assign up_valid      = up_valid_q;
+  assign up_flit       = up_flit_q;
+  assign verdict_valid = verdict_valid_q;
+  assign verdict_good  = verdict_good_q;
+  assign verdict_flit  = verdict_flit_q;
+  assign bypass_open   = bypass_open_q;
+  assign bypass_seq    = head_seq;
+
+  // Taken from the verdict exactly when the unpacker is ready for the good payload flit
+  // with the expected sequence number
+  assign bypass_take   = verdict_valid_q && verdict_good_q && bypass_open_q && up_ready && !restart
+                      && (verdict_flit_q.hdr.ftype == FLIT_PAYLOAD)
+                      && (verdict_flit_q.hdr.seq == head_seq);
+
+  // Head flit as a verdict, sometimes one the unpacker must refuse
+  function automatic rx_flit_t head_verdict(input int unsigned kind);
+    rx_flit_t verdict;
+    verdict             = '0;
+    verdict.hdr.ftype   = (kind == 1) ? FLIT_CONTROL : FLIT_PAYLOAD;
+    verdict.hdr.seq     = (kind == 2) ? seq_t'(head_seq + 1'b1) : head_seq;
+    verdict.hdr.slots   = flit_queue[0].slots;
+    verdict.hdr.first   = flit_queue[0].first;
+    verdict.payload     = flit_queue[0].payload;
+    return verdict;
+  endfunction
 
   function automatic void fail(string text);
     fails++;
@@ -303,6 +353,11 @@ module tb_packer;
     if (!rst_n) begin
       flit_queue.delete();
       up_valid_q <= 1'b0;
+      verdict_valid_q <= 1'b0;
+      bypass_open_q   <= 1'b0;
+      head_seq      = '0;
+      verdict_next  = 0;
+      bypass_expect = 1'b0;
       took[0] = 1'b0;
       took[1] = 1'b0;
       hold_recent <= 2'b00;
@@ -339,8 +394,13 @@ module tb_packer;
         expect_beat = 1'b0;
         if (!m_tvalid) beat_misses++;
       end
-      if (up_valid && up_ready) begin
+      if (bypass_taken !== bypass_expect) fail("bypass_taken_o disagrees with the flit taken");
+      bypass_expect = bypass_take;
+      if (bypass_take) bypass_takes++;
+      if (verdict_valid_q && !bypass_take) bypass_refusals++;
+      if ((up_valid && up_ready) || bypass_take) begin
         void'(flit_queue.pop_front());
+        head_seq++;
         unpacker_flits++;
         if (unpack_backlog && cycle - last_unpack_take > unpack_gap_max) begin
           unpack_gap_max = cycle - last_unpack_take;
@@ -351,7 +411,24 @@ module tb_packer;
       end else if (!up_valid) begin
         unpack_backlog = 1'b0;
       end
-      up_valid_q <= flit_queue.size() != 0;
+      verdict_valid_q <= 1'b0;
+      if (up_valid && !up_ready) begin
+        up_valid_q <= 1'b1;
+      end else if (flit_queue.size() != 0 && bypass_percent != 0 && cycle >= verdict_next
+                   && $urandom_range(99) < bypass_percent) begin
+        int unsigned kind;
+        kind = $urandom_range(9);
+        up_valid_q      <= 1'b0;
+        verdict_valid_q <= 1'b1;
+        verdict_good_q  <= kind != 0;
+        verdict_flit_q  <= head_verdict(kind);
+        bypass_open_q   <= kind != 3;
+        verdict_next = cycle + 4;
+      end else begin
+        up_valid_q    <= flit_queue.size() != 0
+                       && (bypass_percent == 0 || $urandom_range(99) >= bypass_percent);
+        bypass_open_q <= 1'b0;
+      end
       if (flit_queue.size() != 0) up_flit_q <= flit_queue[0];
 
       // Events and the port
@@ -402,6 +479,11 @@ module tb_packer;
   function automatic void finish();
     $display("MEASURE %s clock_enable packer %0.3f unpacker %0.3f", test_name,
              real'(pack_edges) / real'(cycle), real'(unpack_edges) / real'(cycle));
+    if (bypass_percent != 0) begin
+      $display("MEASURE %s flits taken from the verdict %0d, verdicts refused %0d", test_name,
+               bypass_takes, bypass_refusals);
+      if (bypass_takes == 0 || bypass_refusals == 0) fail("verdict hand-off not exercised");
+    end
     if (errors != 0) fail($sformatf("scoreboard: %s", first_error));
     if (fails == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %s", test_name, first_fail);
@@ -719,6 +801,16 @@ module tb_packer;
     pk_ready          = 1'b0;
     up_valid_q        = 1'b0;
     up_flit_q         = '0;
+    verdict_valid_q   = 1'b0;
+    verdict_good_q    = 1'b0;
+    verdict_flit_q    = '0;
+    bypass_open_q     = 1'b0;
+    head_seq          = '0;
+    verdict_next      = 0;
+    bypass_expect     = 1'b0;
+    bypass_takes      = 0;
+    bypass_refusals   = 0;
+    if (!$value$plusargs("bypass=%d", bypass_percent)) bypass_percent = 0;
     hold_recent       = '0;
     next_id           = 32'h8000_0000;
     last_slot_pending = 1'b0;

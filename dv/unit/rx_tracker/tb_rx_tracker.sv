@@ -76,6 +76,10 @@ module tb_rx_tracker;
   logic     up_valid;
   logic     up_ready;
   up_flit_t up_flit;
+  logic     bypass_open;
+  seq_t     bypass_seq;
+  logic     bypass_take;
+  logic     bypass_taken;
   logic     up_done;
   logic     empty;
   logic     dup_event;
@@ -83,7 +87,14 @@ module tb_rx_tracker;
   logic     busy;
 
   // Wake sources as wired at the top level
-  assign wake = flit_valid | up_done | last_seq_valid | nak_sent | nak_timeout | restart;
+  assign wake = flit_valid | up_done | last_seq_valid | nak_sent | nak_timeout | restart
+              | bypass_taken;
+
+  // The unpacker takes the next in-order flit from the verdict when the bypass is open and
+  // reports it in the next cycle
+  assign bypass_take = flit_valid && flit_good === 1'b1 && link_up && !restart
+                    && flit.hdr.ftype == FLIT_PAYLOAD && bypass_open && flit.hdr.seq == bypass_seq
+                    && up_ready;
 
   pyl_clk_gate u_clk_gate (
     .clk_i     (clk),
@@ -116,6 +127,9 @@ module tb_rx_tracker;
     .up_valid_o          (up_valid),
     .up_ready_i          (up_ready),
     .up_flit_o           (up_flit),
+    .bypass_open_o       (bypass_open),
+    .bypass_seq_o        (bypass_seq),
+    .bypass_taken_i      (bypass_taken),
     .up_done_i           (up_done),
     .empty_o             (empty),
     .dup_event_o         (dup_event),
@@ -161,6 +175,10 @@ module tb_rx_tracker;
 
   function automatic up_flit_t expected_flit(int abs);
     return '{slots: flit_slots[abs], first: flit_first[abs], payload: flit_payload[abs]};
+  endfunction
+
+  function automatic up_flit_t verdict_flit(rx_flit_t verdict);
+    return '{slots: verdict.hdr.slots, first: verdict.hdr.first, payload: verdict.payload};
   endfunction
 
   // ===========================================================================
@@ -215,6 +233,9 @@ module tb_rx_tracker;
 
   // Verdict being driven, -1 for junk
   int      tx_abs;
+
+  // Bypass taken at the last edge, reported in the next cycle
+  logic    bypass_report;
 
   function automatic seq_t seq_of(int abs);
     return seq_t'(abs - m_base);
@@ -279,6 +300,7 @@ module tb_rx_tracker;
     seq_t behind;
     int   entry;
     logic bypass_due;
+    up_flit_t taken_flit;
 
     hist_ack[int'(cycle % longint'(HISTORY))]    = m_ack;
     hist_credit[int'(cycle % longint'(HISTORY))] = m_dones;
@@ -362,12 +384,15 @@ module tb_rx_tracker;
           end
         end
 
-        // Hand-off to the unpacker
-        if (bypass_due && !(up_valid && up_ready)) fail("next in-order flit not bypassed");
-        if (up_valid && up_ready) begin
+        // Hand-off to the unpacker, from the buffer or straight from the verdict
+        if (bypass_due && !bypass_take) fail("next in-order flit not bypassed");
+        if (up_valid && bypass_open) fail("buffer offers a flit while the bypass is open");
+        if (bypass_take) bypass_report = 1'b1;
+        if ((up_valid && up_ready) || bypass_take) begin
           last_event = cycle;
           if (m_hand > m_ack) fail("flit handed over ahead of the ACK");
-          if (up_flit !== expected_flit(m_hand))
+          taken_flit = bypass_take ? verdict_flit(flit) : up_flit;
+          if (taken_flit !== expected_flit(m_hand))
             fail($sformatf("flit %0d (sequence %0d) handed over with wrong content", m_hand, seq_of(m_hand)));
           if (bypass_arrival.exists(m_hand)) begin
             bypass_count++;
@@ -441,6 +466,8 @@ module tb_rx_tracker;
   always @(negedge clk) begin
     up_ready       <= rst_n && (urange(0, 99) < ready_pct);
     up_done        <= 1'b0;
+    bypass_taken   <= bypass_report;
+    bypass_report = 1'b0;
     nak_sent       <= 1'b0;
     nak_timeout    <= 1'b0;
     last_seq_valid <= 1'b0;
@@ -836,6 +863,8 @@ module tb_rx_tracker;
     flit_valid     = 1'b0;
     flit_good      = 1'b0;
     flit           = '0;
+    bypass_taken   = 1'b0;
+    bypass_report  = 1'b0;
     nak_sent_seq   = '0;
     cycle          = 0;
     last_verdict   = 0;
