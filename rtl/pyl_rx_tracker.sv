@@ -151,6 +151,9 @@ module pyl_rx_tracker
   seq_t       late_seq_d;
   logic       lc_update_q;
   logic       lc_update_d;
+  logic       nak_prev_q;
+  seq_t       nak_prev_seq_q;
+  logic       nak_moved;
 
   // Registered verdict
   logic       store_q;
@@ -418,9 +421,10 @@ module pyl_rx_tracker
   assign bypass_open_d = (fetch_d == base_d) & ~stage_valid_d & ~read_active_d
                        & ~held_d[base_d[WIN_IDX_W-1:0]];
 
-  // Link control samples the ACK, NAK and credit a cycle after they move
-  assign lc_update_d = (shift != '0) | up_done_i | (nak_valid_d != nak_valid_q)
-                     | (nak_valid_d & (nak_seq_d != nak_seq_q));
+  // Link control samples the ACK, NAK and credit a cycle after they move. A NAK change is
+  // found against the NAK of the previous edge, which keeps the compare off the input paths.
+  assign lc_update_d = (shift != '0) | up_done_i;
+  assign nak_moved = (nak_valid_q != nak_prev_q) | (nak_valid_q & (nak_seq_q != nak_prev_seq_q));
 
   assign read_entry = rx_entry_t'({ram_rdata, stage_q});
   assign up_flit_o = read_entry.flit;
@@ -453,6 +457,8 @@ module pyl_rx_tracker
       late_mark_q    <= 1'b0;
       late_seq_q     <= '0;
       lc_update_q    <= 1'b0;
+      nak_prev_q     <= 1'b0;
+      nak_prev_seq_q <= '0;
       store_q        <= 1'b0;
       store_offset_q <= '0;
       store_index_q  <= '0;
@@ -486,6 +492,7 @@ module pyl_rx_tracker
       nak_restart_q  <= 1'b0;
       late_mark_q    <= 1'b0;
       lc_update_q    <= 1'b1;
+      nak_prev_q     <= 1'b0;
       store_q        <= 1'b0;
       dup_q          <= 1'b0;
       drop_q         <= 1'b0;
@@ -516,6 +523,8 @@ module pyl_rx_tracker
       late_mark_q    <= late_mark_d;
       late_seq_q     <= late_seq_d;
       lc_update_q    <= lc_update_d;
+      nak_prev_q     <= nak_valid_q;
+      nak_prev_seq_q <= nak_seq_q;
       store_q        <= store_d;
       store_offset_q <= store_offset_d;
       store_index_q  <= store_index_d;
@@ -554,7 +563,7 @@ module pyl_rx_tracker
   assign nak_timer_restart_o = nak_restart_q;
   assign credit_o = credit_q;
   assign dup_o = dup_q;
-  assign lc_update_o = lc_update_q | dup_q;
+  assign lc_update_o = lc_update_q | dup_q | nak_moved;
   assign bypass_open_o = bypass_open_q;
   assign bypass_seq_o = base_q;
   assign dup_event_o = dup_q;
@@ -565,7 +574,7 @@ module pyl_rx_tracker
   // Work in flight, or a pulse or an ACK step still to come
   assign busy_o = store_q | write_active_q | read_active_q | capture_q | stage_valid_q
                 | dirty_q | last_valid_q | (run_valid_q & (run_len_q != '0))
-                | dup_q | drop_q | nak_restart_q | late_mark_q | lc_update_q;
+                | dup_q | drop_q | nak_restart_q | late_mark_q | lc_update_q | nak_moved;
 
   // ===========================================================================
   // Assertions
