@@ -1158,8 +1158,9 @@ direction of the data.
        skid buffer and sustains one beat per cycle
    * - ``pyl_link_ctrl``
      - ``pyl_tx_encoder``
-     - Link-control fields (``lc_fields_t``), sampled when beat 0 is accepted
-       and written into payload and control headers
+     - Link-control fields (``lc_fields_t``), registered from the tracker
+       outputs and power message of the cycle before, sampled when beat 0 is
+       accepted and written into payload and control headers
    * - ``pyl_tx_encoder``
      - ``pyl_lane_tx``
      - Beats with CRC and check bytes; the header actually sent goes to the
@@ -1179,25 +1180,32 @@ direction of the data.
      - Beats with start and end marks, no backpressure, and an abort pulse for
        a partial flit already partly passed on
    * - ``pyl_rx_decoder``
-     - tracker, link controller, manager
+     - tracker, unpacker, link controller, manager
      - One verdict pulse per flit (good or not) with the corrected header and
        payload (``rx_flit_t``), held until the next verdict, which comes at
        least four cycles later
    * - ``pyl_rx_tracker``
      - ``pyl_rx_unpacker``
-     - Flits in sequence order (``up_flit_t``) with valid and ready. The next
-       in-order flit goes straight from the decoder's hold register in its
-       verdict cycle when the unpacker is ready, so ``up_valid_o`` depends on
-       ``up_ready_i``, which never depends on the valid
+     - Flits from the buffer in sequence order (``up_flit_t``) with valid and
+       ready. While no older flit waits, the tracker instead opens the bypass
+       and gives the next expected sequence number. The unpacker then takes a
+       good payload flit with that number straight from the decoder's hold
+       register in its verdict cycle, when its ready is high. The ready
+       depends only on the unpacker's state.
    * - ``pyl_rx_unpacker``
      - ``pyl_rx_tracker``
      - One done pulse per flit fully delivered at the receive port, which
-       frees its entry and returns one credit
+       frees its entry and returns one credit, and a pulse in the cycle after
+       each flit taken from the decoder
    * - ``pyl_rx_tracker``
      - ``pyl_link_ctrl``
-     - Cumulative ACK, the NAK to send, the running credit count and a pulse
-       per duplicate; the link controller pulses back when a header carried
-       the NAK
+     - Cumulative ACK, the NAK to send, the running credit count, a pulse per
+       duplicate, and an update pulse in the cycle after any of them moved,
+       which wakes the link controller. The link controller pulses back with
+       the sequence number of a NAK that a header carried, in the cycle after
+       the encoder reports that header. The tracker marks that flit as NAKed
+       in the same cycle when it is still the NAK presented, otherwise a cycle
+       later if it is still missing.
    * - ``pyl_link_ctrl``
      - ``pyl_retry``
      - ACK, NAK (absolute sequence number) and credit-count pulses from every
@@ -1206,7 +1214,8 @@ direction of the data.
    * - ``pyl_link_ctrl``
      - ``pyl_pwr_mgr``
      - Received power messages; the manager holds a power message to send
-       until a header carried it
+       until the link controller reports, in the cycle after the encoder
+       reports the header, that a header carried it
    * - ``pyl_pwr_mgr``
      - every unit
      - Link up, restart pulse, retrain replay pulse, transmit hold, transmit

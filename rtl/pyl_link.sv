@@ -143,6 +143,7 @@ module pyl_link
   logic       lc_last_seq_valid;
   seq_t       lc_last_seq;
   logic       lc_nak_sent;
+  seq_t       lc_nak_sent_seq;
   logic       lc_idle;
 
   // Receive lanes to decoder
@@ -161,10 +162,14 @@ module pyl_link
   seq_t       tk_nak_seq;
   credit_t    tk_credit;
   logic       tk_dup;
+  logic       tk_lc_update;
   logic       tk_empty;
   logic       tk_up_valid;
   logic       tk_up_ready;
   up_flit_t   tk_up_flit;
+  logic       tk_bypass_open;
+  seq_t       tk_bypass_seq;
+  logic       up_bypass_taken;
   logic       up_flit_done;
   logic       up_empty;
 
@@ -248,6 +253,7 @@ module pyl_link
     .sent_hdr_i       (enc_sent_hdr),
     .lc_o             (lc_fields),
     .nak_sent_o       (lc_nak_sent),
+    .nak_sent_seq_o   (lc_nak_sent_seq),
     .ctrl_req_o       (ctrl_req),
     .ack_valid_o      (lc_ack_valid),
     .ack_seq_o        (lc_ack_seq),
@@ -336,6 +342,7 @@ module pyl_link
     .last_seq_valid_i    (lc_last_seq_valid),
     .last_seq_i          (lc_last_seq),
     .nak_sent_i          (lc_nak_sent),
+    .nak_sent_seq_i      (lc_nak_sent_seq),
     .nak_timeout_i       (nak_timeout),
     .nak_timer_run_o     (nak_timer_run),
     .nak_timer_restart_o (nak_timer_restart),
@@ -344,9 +351,13 @@ module pyl_link
     .nak_seq_o           (tk_nak_seq),
     .credit_o            (tk_credit),
     .dup_o               (tk_dup),
+    .lc_update_o         (tk_lc_update),
     .up_valid_o          (tk_up_valid),
     .up_ready_i          (tk_up_ready),
     .up_flit_o           (tk_up_flit),
+    .bypass_open_o       (tk_bypass_open),
+    .bypass_seq_o        (tk_bypass_seq),
+    .bypass_taken_i      (up_bypass_taken),
     .up_done_i           (up_flit_done),
     .empty_o             (tk_empty),
     .dup_event_o         (events.dup),
@@ -357,11 +368,18 @@ module pyl_link
   pyl_rx_unpacker u_rx_unpacker (
     .clk_i            (unit_clk[UNIT_UNPK]),
     .rst_ni           (rst_ni),
+    .link_up_i        (link_up),
     .restart_i        (restart),
     .flit_valid_i     (tk_up_valid),
     .flit_ready_o     (tk_up_ready),
     .flit_i           (tk_up_flit),
     .flit_done_o      (up_flit_done),
+    .verdict_valid_i  (dec_flit_valid),
+    .verdict_good_i   (dec_flit_good),
+    .verdict_flit_i   (dec_flit),
+    .bypass_open_i    (tk_bypass_open),
+    .bypass_seq_i     (tk_bypass_seq),
+    .bypass_taken_o   (up_bypass_taken),
     .m_axis_tdata_o   (m_axis_tdata_o),
     .m_axis_tkeep_o   (m_axis_tkeep_o),
     .m_axis_tuser_o   (m_axis_tuser_o),
@@ -475,15 +493,14 @@ module pyl_link
   assign unit_wake[UNIT_RETRY] = pk_flit_valid | ctrl_req | init_req | lc_ack_valid | lc_nak_valid
                                | lc_credit_valid | replay_timeout | restart | retrain_replay;
   assign unit_wake[UNIT_LCTRL] = dec_flit_valid | enc_sent_valid | pmsg_valid | report_force
-                               | ack_bound | restart | unit_busy[UNIT_TRK] | up_flit_done
-                               | nak_timeout;
+                               | ack_bound | restart | tk_lc_update;
   assign unit_wake[UNIT_ENC]   = rt_beat_valid;
   assign unit_wake[UNIT_LTX]   = enc_beat_valid;
   assign unit_wake[UNIT_LRX]   = |phy_rx_valid_i;
   assign unit_wake[UNIT_DEC]   = lr_beat_valid | lr_abort;
   assign unit_wake[UNIT_TRK]   = dec_flit_valid | up_flit_done | lc_last_seq_valid | lc_nak_sent
-                               | nak_timeout | restart;
-  assign unit_wake[UNIT_UNPK]  = tk_up_valid | restart;
+                               | nak_timeout | restart | up_bypass_taken;
+  assign unit_wake[UNIT_UNPK]  = tk_up_valid | restart | (dec_flit_valid & tk_bypass_open);
   assign unit_wake[UNIT_REGS]  = psel_i | (|events);
 
 endmodule

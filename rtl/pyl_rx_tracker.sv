@@ -7,39 +7,44 @@
 module pyl_rx_tracker
   import pyl_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic link_up_i,
-  input logic restart_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic link_up_i,
+    input logic restart_i,
 
-  // Decoder verdicts
-  input logic     flit_valid_i,
-  input logic     flit_good_i,
-  input rx_flit_t flit_i,
+    // Decoder verdicts
+    input logic     flit_valid_i,
+    input logic     flit_good_i,
+    input rx_flit_t flit_i,
 
-  // Link control
-  input  logic    last_seq_valid_i,
-  input  seq_t    last_seq_i,
-  input  logic    nak_sent_i,
-  input  logic    nak_timeout_i,
-  output logic    nak_timer_run_o,
-  output logic    nak_timer_restart_o,
-  output seq_t    ack_seq_o,
-  output logic    nak_valid_o,
-  output seq_t    nak_seq_o,
-  output credit_t credit_o,
-  output logic    dup_o,
+    // Link control
+    input  logic    last_seq_valid_i,
+    input  seq_t    last_seq_i,
+    input  logic    nak_sent_i,
+    input  seq_t    nak_sent_seq_i,
+    input  logic    nak_timeout_i,
+    output logic    nak_timer_run_o,
+    output logic    nak_timer_restart_o,
+    output seq_t    ack_seq_o,
+    output logic    nak_valid_o,
+    output seq_t    nak_seq_o,
+    output credit_t credit_o,
+    output logic    dup_o,
+    output logic    lc_update_o,
 
-  // Unpacker hand-off
-  output logic     up_valid_o,
-  input  logic     up_ready_i,
-  output up_flit_t up_flit_o,
-  input  logic     up_done_i,
+    // Unpacker hand-off
+    output logic     up_valid_o,
+    input  logic     up_ready_i,
+    output up_flit_t up_flit_o,
+    output logic     bypass_open_o,
+    output seq_t     bypass_seq_o,
+    input  logic     bypass_taken_i,
+    input  logic     up_done_i,
 
-  output logic empty_o,
-  output logic dup_event_o,
-  output logic proto_drop_o,
-  output logic busy_o
+    output logic empty_o,
+    output logic dup_event_o,
+    output logic proto_drop_o,
+    output logic busy_o
 );
 
   // ===========================================================================
@@ -140,6 +145,15 @@ module pyl_rx_tracker
   win_idx_t   nak_offset_d;
   logic       nak_restart_q;
   logic       nak_restart_d;
+  logic       late_mark_q;
+  logic       late_mark_d;
+  seq_t       late_seq_q;
+  seq_t       late_seq_d;
+  logic       lc_update_q;
+  logic       lc_update_d;
+  logic       nak_prev_q;
+  seq_t       nak_prev_seq_q;
+  logic       nak_moved;
 
   // Registered verdict
   logic       store_q;
@@ -148,8 +162,6 @@ module pyl_rx_tracker
   win_idx_t   store_offset_d;
   win_idx_t   store_index_q;
   win_idx_t   store_index_d;
-  logic       bypass_q;
-  logic       bypass_d;
   logic       dup_q;
   logic       dup_d;
   logic       drop_q;
@@ -180,6 +192,8 @@ module pyl_rx_tracker
   row_idx_t   capture_row_d;
   logic       stage_valid_q;
   logic       stage_valid_d;
+  logic       bypass_open_q;
+  logic       bypass_open_d;
   credit_t    credit_q;
   credit_t    credit_d;
 
@@ -196,9 +210,6 @@ module pyl_rx_tracker
   logic       behind;
   logic       held_hit;
   logic       store;
-  logic       base_free;
-  logic       bypass_ready;
-  logic       bypass;
 
   assign hdr           = flit_i.hdr;
   assign index         = hdr.seq[WIN_IDX_W-1:0];
@@ -211,17 +222,10 @@ module pyl_rx_tracker
   assign payload       = payload_type & link_up_i;
   assign store         = payload & in_window & ~held_hit;
 
-  // Next in order with nothing older waiting goes straight to the unpacker. An equality
-  // compare against base_q keeps the subtractor off this path.
-  assign base_free     = ~held_q[base_q[WIN_IDX_W-1:0]];
-  assign bypass_ready  = (fetch_q == base_q) & ~stage_valid_q & ~read_active_q & base_free;
-  assign bypass        = payload & (hdr.seq == base_q) & bypass_ready & up_ready_i;
-
   always_comb begin
     store_d        = store;
     store_offset_d = offset[WIN_IDX_W-1:0];
     store_index_d  = index;
-    bypass_d       = bypass;
     dup_d          = payload & (behind | (in_window & held_hit));
     drop_d         = (payload & ~in_window & ~behind) | reserved_type;
   end
@@ -237,6 +241,10 @@ module pyl_rx_tracker
   logic                     last_in_window;
   win_mask_t                last_seen;
   win_mask_t                nak_bit;
+  logic                     nak_now;
+  seq_t                     late_offset;
+  logic                     late_hit;
+  win_mask_t                late_bit;
   win_mask_t                rcvd_next;
   win_mask_t                naked_next;
   win_mask_t                eligible;
@@ -262,9 +270,16 @@ module pyl_rx_tracker
   assign last_in_window = last_offset[SEQ_W-1:WIN_IDX_W] == '0;
   assign last_seen      = (last_apply && last_in_window) ? upto(last_offset[WIN_IDX_W-1:0]) : '0;
 
-  assign nak_bit        = (nak_sent_i && nak_valid_q) ? onehot(nak_offset_q) : '0;
+  // A sent NAK is marked at once when it is still the one presented. Otherwise the
+  // presented NAK moved while the header was in flight, and the sent sequence is
+  // marked a cycle later if that flit is still missing.
+  assign nak_now        = nak_sent_i & nak_valid_q & (nak_sent_seq_i == nak_seq_q);
+  assign nak_bit        = nak_now ? onehot(nak_offset_q) : '0;
+  assign late_offset    = late_seq_q - base_q;
+  assign late_hit       = late_mark_q & (late_offset[SEQ_W-1:WIN_IDX_W] == '0);
+  assign late_bit       = late_hit ? (onehot(late_offset[WIN_IDX_W-1:0]) & seen_q & ~rcvd_q) : '0;
   assign rcvd_next      = rcvd_q | store_bit;
-  assign naked_next     = ((nak_timeout_i ? '0 : naked_q) | nak_bit) & ~store_bit;
+  assign naked_next     = ((nak_timeout_i ? '0 : naked_q) | nak_bit | late_bit) & ~store_bit;
 
   // Oldest missing flit not yet NAKed
   assign eligible       = seen_q & ~rcvd_next & ~naked_next;
@@ -290,6 +305,8 @@ module pyl_rx_tracker
     nak_seq_d     = base_q + seq_t'(nak_find[WIN_IDX_W-1:0]);
     nak_offset_d  = nak_find[WIN_IDX_W-1:0] - win_idx_t'(shift);
     nak_restart_d = nak_sent_i & nak_valid_q;
+    late_mark_d   = nak_sent_i & ~nak_now;
+    late_seq_d    = nak_sent_i ? nak_sent_seq_i : late_seq_q;
 
     // A bypassed flit can be done in the cycle its store lands, so the free wins
     held_d        = held_q;
@@ -327,16 +344,16 @@ module pyl_rx_tracker
   assign ram_wdata = write_entry[write_row*ROW_W+:ROW_W];
 
   pyl_ram_1r1w #(
-    .DEPTH(RAM_DEPTH),
-    .WIDTH(ROW_W)
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(ROW_W)
   ) u_ram (
-    .clk_i  (clk_i),
-    .we_i   (ram_we),
-    .waddr_i(ram_waddr),
-    .wdata_i(ram_wdata),
-    .re_i   (ram_re),
-    .raddr_i(ram_raddr),
-    .rdata_o(ram_rdata)
+      .clk_i  (clk_i),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
   );
 
   always_comb begin
@@ -379,7 +396,7 @@ module pyl_rx_tracker
     capture_d     = ram_re & (ram_raddr[ROW_IDX_W-1:0] != LAST_ROW);
     capture_row_d = ram_raddr[ROW_IDX_W-1:0];
 
-    if (bypass_q) begin
+    if (bypass_taken_i) begin
       fetch_d = fetch_q + seq_t'(1);
     end
     if (read_start) begin
@@ -399,16 +416,19 @@ module pyl_rx_tracker
     credit_d = credit_q + credit_t'(up_done_i);
   end
 
-  always_comb begin
-    read_entry = rx_entry_t'({ram_rdata, stage_q});
-    if (stage_valid_q) begin
-      up_flit_o = read_entry.flit;
-    end else begin
-      up_flit_o = '{slots: hdr.slots, first: hdr.first, payload: flit_i.payload};
-    end
-  end
+  // With nothing older waiting, the unpacker takes the next in-order flit straight from the
+  // decoder in its verdict cycle and reports it a cycle later. That flit is stored as well.
+  assign bypass_open_d = (fetch_d == base_d) & ~stage_valid_d & ~read_active_d
+                       & ~held_d[base_d[WIN_IDX_W-1:0]];
 
-  assign up_valid_o = stage_valid_q | bypass;
+  // Link control samples the ACK, NAK and credit a cycle after they move. A NAK change is
+  // found against the NAK of the previous edge, which keeps the compare off the input paths.
+  assign lc_update_d = (shift != '0) | up_done_i;
+  assign nak_moved = (nak_valid_q != nak_prev_q) | (nak_valid_q & (nak_seq_q != nak_prev_seq_q));
+
+  assign read_entry = rx_entry_t'({ram_rdata, stage_q});
+  assign up_flit_o = read_entry.flit;
+  assign up_valid_o = stage_valid_q;
 
   // Header fields for link control and the entry padding are not used here
   logic unused_fields;
@@ -434,10 +454,14 @@ module pyl_rx_tracker
       nak_seq_q      <= '0;
       nak_offset_q   <= '0;
       nak_restart_q  <= 1'b0;
+      late_mark_q    <= 1'b0;
+      late_seq_q     <= '0;
+      lc_update_q    <= 1'b0;
+      nak_prev_q     <= 1'b0;
+      nak_prev_seq_q <= '0;
       store_q        <= 1'b0;
       store_offset_q <= '0;
       store_index_q  <= '0;
-      bypass_q       <= 1'b0;
       dup_q          <= 1'b0;
       drop_q         <= 1'b0;
       write_active_q <= 1'b0;
@@ -451,6 +475,7 @@ module pyl_rx_tracker
       capture_q      <= 1'b0;
       capture_row_q  <= '0;
       stage_valid_q  <= 1'b0;
+      bypass_open_q  <= 1'b1;
       credit_q       <= '0;
     end else if (restart_i) begin
       ack_q          <= SEQ_RESET;
@@ -465,8 +490,10 @@ module pyl_rx_tracker
       last_valid_q   <= 1'b0;
       nak_valid_q    <= 1'b0;
       nak_restart_q  <= 1'b0;
+      late_mark_q    <= 1'b0;
+      lc_update_q    <= 1'b1;
+      nak_prev_q     <= 1'b0;
       store_q        <= 1'b0;
-      bypass_q       <= 1'b0;
       dup_q          <= 1'b0;
       drop_q         <= 1'b0;
       write_active_q <= 1'b0;
@@ -475,6 +502,7 @@ module pyl_rx_tracker
       read_active_q  <= 1'b0;
       capture_q      <= 1'b0;
       stage_valid_q  <= 1'b0;
+      bypass_open_q  <= 1'b1;
       credit_q       <= '0;
     end else begin
       ack_q          <= ack_d;
@@ -492,10 +520,14 @@ module pyl_rx_tracker
       nak_seq_q      <= nak_seq_d;
       nak_offset_q   <= nak_offset_d;
       nak_restart_q  <= nak_restart_d;
+      late_mark_q    <= late_mark_d;
+      late_seq_q     <= late_seq_d;
+      lc_update_q    <= lc_update_d;
+      nak_prev_q     <= nak_valid_q;
+      nak_prev_seq_q <= nak_seq_q;
       store_q        <= store_d;
       store_offset_q <= store_offset_d;
       store_index_q  <= store_index_d;
-      bypass_q       <= bypass_d;
       dup_q          <= dup_d;
       drop_q         <= drop_d;
       write_active_q <= write_active_d;
@@ -509,6 +541,7 @@ module pyl_rx_tracker
       capture_q      <= capture_d;
       capture_row_q  <= capture_row_d;
       stage_valid_q  <= stage_valid_d;
+      bypass_open_q  <= bypass_open_d;
       credit_q       <= credit_d;
     end
   end
@@ -530,15 +563,18 @@ module pyl_rx_tracker
   assign nak_timer_restart_o = nak_restart_q;
   assign credit_o = credit_q;
   assign dup_o = dup_q;
+  assign lc_update_o = lc_update_q | dup_q | nak_moved;
+  assign bypass_open_o = bypass_open_q;
+  assign bypass_seq_o = base_q;
   assign dup_event_o = dup_q;
   assign proto_drop_o = drop_q;
 
   assign empty_o = ~|held_q & ~store_q & ~write_active_q & ~read_active_q & ~stage_valid_q;
 
   // Work in flight, or a pulse or an ACK step still to come
-  assign busy_o = store_q | bypass_q | write_active_q | read_active_q | capture_q | stage_valid_q
+  assign busy_o = store_q | write_active_q | read_active_q | capture_q | stage_valid_q
                 | dirty_q | last_valid_q | (run_valid_q & (run_len_q != '0))
-                | dup_q | drop_q | nak_restart_q;
+                | dup_q | drop_q | nak_restart_q | late_mark_q | lc_update_q | nak_moved;
 
   // ===========================================================================
   // Assertions
@@ -546,6 +582,8 @@ module pyl_rx_tracker
 `ifndef SYNTHESIS
   seq_t     hand_q;
   logic     offer_q;
+  logic     bypass_take;
+  logic     bypass_take_q;
   logic     up_take;
   seq_t     up_seq;
   logic     up_behind;
@@ -553,8 +591,10 @@ module pyl_rx_tracker
   win_idx_t read_target;
   logic     nak_in_gap;
 
-  // Sequence of the flit on the hand-off port, and the count handed over
-  assign up_take      = up_valid_o & up_ready_i;
+  // Sequence of the flit handed over, and the count handed over. A bypassed flit is
+  // counted in its verdict cycle, where the unpacker takes it.
+  assign bypass_take  = payload & (hdr.seq == base_q) & bypass_open_q & up_ready_i;
+  assign up_take      = (up_valid_o & up_ready_i) | bypass_take;
   assign up_seq       = stage_valid_q ? read_entry.seq : hdr.seq;
   assign up_behind    = seq_t'(up_seq - base_q) >= seq_t'(SEQ_MOD - WINDOW);
   assign write_target = ram_waddr[RAM_ADDR_W-1:ROW_IDX_W];
@@ -563,10 +603,12 @@ module pyl_rx_tracker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hand_q  <= '0;
-      offer_q <= 1'b0;
+      hand_q        <= '0;
+      offer_q       <= 1'b0;
+      bypass_take_q <= 1'b0;
     end else begin
-      offer_q <= up_valid_o & ~up_ready_i & ~restart_i;
+      offer_q       <= up_valid_o & ~up_ready_i & ~restart_i;
+      bypass_take_q <= bypass_take;
       if (restart_i) begin
         hand_q <= '0;
       end else if (up_take) begin
@@ -580,11 +622,21 @@ module pyl_rx_tracker
   `PYL_ASSERT(up_hold, offer_q |-> up_valid_o)
   `PYL_ASSERT(up_stable, offer_q |-> $stable(up_flit_o))
   `PYL_ASSERT(up_order, up_take |-> (up_seq == hand_q))
-  `PYL_ASSERT(up_in_order, up_take |-> (up_behind || (bypass && (up_seq == base_q))))
+  `PYL_ASSERT(up_in_order, up_take |-> (up_behind || (bypass_take && (up_seq == base_q))))
+  `PYL_ASSERT(up_exclusive, !(up_valid_o && bypass_open_q))
+  `PYL_ASSERT(
+      bypass_open_now,
+      bypass_open_q == ((fetch_q == base_q) & ~stage_valid_q & ~read_active_q & ~held_q[base_q[WIN_IDX_W-1:0]]))
+
+  // The unpacker reports exactly the bypass that the open window allowed, and that flit
+  // is stored as the next in order
+  `PYL_ASSERT(bypass_report, bypass_taken_i == bypass_take_q)
+  `PYL_ASSERT(bypass_stored, bypass_taken_i |-> (store_q && (store_offset_q == '0)))
   `PYL_ASSERT(store_free, store |-> !held_q[index])
   `PYL_ASSERT(write_own, (ram_we && held_q[write_target]) |-> (write_index_q == write_target))
   `PYL_ASSERT(read_held, ram_re |-> held_q[read_target])
   `PYL_ASSERT(credit_bound, up_done_i |-> (hand_q != free_q))
+  `PYL_ASSERT(late_mark_missing, (late_bit & ~(seen_q & ~rcvd_q)) == '0)
   `PYL_ASSERT(nak_missing, nak_valid_q |-> nak_in_gap)
   `PYL_ASSERT(nak_seq, nak_valid_q |-> (nak_seq_q == seq_t'(base_q + seq_t'(nak_offset_q))))
 
@@ -598,7 +650,8 @@ module pyl_rx_tracker
   `PYL_ASSERT_KNOWN(up_valid_known, up_valid_o)
   `PYL_ASSERT_KNOWN(nak_known, {nak_valid_o, nak_seq_o, ack_seq_o, credit_o})
   `PYL_ASSERT_KNOWN(event_known, {dup_o, proto_drop_o, empty_o, busy_o})
-  `PYL_COVER(bypass_taken, bypass)
+  `PYL_COVER(bypass_taken, bypass_taken_i)
+  `PYL_COVER(nak_marked_late, late_bit != '0)
   `PYL_COVER(stage_taken, stage_take)
   `PYL_COVER(long_run, shift > win_count_t'(1))
   // An in-order store steps the ACK by one, so the longest run step is the 63 held behind it
