@@ -53,6 +53,8 @@ module pyl_link
   input  logic                                 phy_eidle_ack_i
 );
 
+  `include "pyl_assert.svh"
+
   // ===========================================================================
   // Clock gating
   // ===========================================================================
@@ -502,5 +504,16 @@ module pyl_link
                                | nak_timeout | restart | up_bypass_taken;
   assign unit_wake[UNIT_UNPK]  = tk_up_valid | restart | (dec_flit_valid & tk_bypass_open);
   assign unit_wake[UNIT_REGS]  = psel_i | (|events);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  // A sender holding a valid must be clocked, or it would miss the ready and
+  // offer the same transfer twice
+  `PYL_ASSERT(a_packer_clocked, pk_flit_valid |-> unit_en[UNIT_PACK])
+  `PYL_ASSERT(a_retry_clocked, rt_beat_valid |-> unit_en[UNIT_RETRY])
+  `PYL_ASSERT(a_encoder_clocked, enc_beat_valid |-> unit_en[UNIT_ENC])
+  `PYL_ASSERT(a_tracker_clocked, tk_up_valid |-> unit_en[UNIT_TRK])
+  `PYL_ASSERT(a_unpacker_clocked, m_axis_tvalid_o |-> unit_en[UNIT_UNPK])
 
 endmodule

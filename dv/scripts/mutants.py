@@ -109,7 +109,7 @@ def read_table():
 def draw(args):
     rows = read_table()
     taken = {(r[2], r[3]) for r in rows}
-    next_id = len(rows) + 1
+    next_id = max((int(r[0][1:]) for r in rows), default=0) + 1
     units = args.units or list(UNITS)
     with open(TABLE, "a" if rows else "w") as table:
         if not rows:
