@@ -190,6 +190,107 @@ model.
      - An end that ignores a wider request forgets the tag it answered last.
      - ``unit/pwr_mgr/pwr_tag_after_ignore``
 
+Two later changes were reviewed the same way: the wake rule, under which an
+APB access no longer wakes the link, and registered unit boundaries, under
+which every unit output comes from the unit's own registers so that each unit
+can be laid out and timed alone. The findings are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 21
+     - A driver that polls ``STATUS`` or a counter wakes a parked end on every
+       access and restarts its idle count, so a poll faster than the idle
+       count keeps the link out of standby for good.
+     - High
+     - An APB access clocks the register unit only. The link wakes on a
+       transmit beat, receive activity or a write of 1 to ``CTRL.WAKE``
+       (section 8.5).
+     - ``top/standby_poll``, ``unit/pwr_mgr/pwr_wake_bit``,
+       ``unit/regs/regs_wake``
+   * - 22
+     - The transmit ready crossed the lane adapter, encoder and retry
+       controller to the packer and the manager's timers in one cycle. Layout
+       unit by unit times each unit alone, so the path was never timed after
+       placement.
+     - High
+     - Every unit output comes from the unit's own registers. Each unit-to-unit
+       connection splits the cycle between driver (900 ps) and receiver
+       (1,800 ps), with 300 ps for the wire.
+     - ``make elab`` (no unit output with a combinational path from a unit
+       input), the crossings section of ``make synth``, ``make pnr``
+   * - 23
+     - Registered link-control fields go stale while the link controller's
+       clock is off: the tracker's ACK, NAK and credit are levels, so a credit
+       returned after a receive stall goes unreported past the ACK bound, and
+       a NAK that moved in flight can be marked sent for the wrong flit.
+     - High
+     - The tracker pulses ``lc_update_o`` after its ACK, NAK or credit moves,
+       which wakes the link controller. The NAK-sent pulse carries the
+       sequence number it sent.
+     - ``unit/rx_tracker/trk_stale_nak``, ``top/standby_stall`` (receive
+       sink stalled past the idle count, then released), ``top/idle_power``
+   * - 24
+     - A sender whose clock is off while it holds a valid misses the ready and
+       offers the same transfer twice.
+     - High
+     - Every unit keeps ``busy_o`` high while it holds an output valid. The
+       top level asserts that a unit holding a valid is clocked.
+     - Assertions ``a_*_clocked`` of ``pyl_link`` in every top-level and peer
+       run
+   * - 25
+     - A ready computed from registered state leaves a one-cycle gap per flit,
+       80% of the ceiling at x8.
+     - Medium
+     - The encoder takes a two-entry skid buffer, and the retry controller
+       raises its registered flit ready while the last beat is in flight, so
+       every handshake still moves one transfer per cycle.
+     - ``top/traffic_x8``, ``top/noisy_100k``
+   * - 26
+     - An APB access phase that spans the release of reset decodes nothing in
+       its setup phase, so a read returns 0 and an unmapped access gets no
+       ``PSLVERR``.
+     - Medium
+     - The register unit decodes in any selected cycle with no decode for the
+       transfer yet, and ``pready_o`` follows the decode (section 13).
+     - ``unit/regs/regs_reset_span``
+   * - 27
+     - A read of ``STATUS`` right after a ``CTRL.TARGET_WIDTH`` write shows the
+       old width and ``WIDTH_BUSY`` clear, and a write held in standby never
+       shows, so a driver polling ``WIDTH_BUSY`` exits at once.
+     - Medium
+     - ``WIDTH_BUSY`` is held from the cycle after the write until the width is
+       in force, including while the write is held (section 11.2).
+     - ``unit/regs/regs_width_busy``, ``unit/pwr_mgr/pwr_width_busy``
+   * - 28
+     - Events between the expiry of the idle count and the electrical-idle
+       request were unspecified, so a wake write there could be lost.
+     - Medium
+     - They cancel the entry, and a wake event after the request is kept until
+       the acknowledge (section 8.5).
+     - ``unit/pwr_mgr/pwr_standby_race`` for a transmit beat at the expiry;
+       a ``CTRL.WAKE`` write in that window is not tested
+   * - 29
+     - The clock enables moved to the top level, but the testbench read them
+       at the manager's old output, which would understate the figure.
+     - Medium
+     - The enables are the net ``unit_en`` of ``pyl_link``, which feeds the
+       clock gates and is what the testbench reads (section 8.6).
+     - ``top/idle_power``
+   * - 30
+     - The register header had no ``CTRL.WAKE`` field.
+     - Low
+     - The field is in ``sw/pyl_regs.h``.
+     - ``unit/regs/regs_wake`` checks bit 9, the position the header gives. No
+       test compiles the header.
+
+
 These budget figures were recomputed and held: the NAK round trip (about 28
 flit times at x8), the credit and replay occupancy of a lost flit (52 to 55 flit
 times, within 64), the cost of a 32-entry credit pool (about 2% of goodput), the
