@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
 # =============================================================================
-# coverage.py : Merge and check Verilator coverage of the RTL
+# coverage.py : Check merged Verilator coverage of the RTL
 # =============================================================================
 import argparse
 import collections
 import os
 import pathlib
 import re
+import shutil
 import subprocess
 import sys
 
@@ -18,43 +19,47 @@ WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 RTL_FILE = re.compile(r"^rtl/[^/]+\.sv$")
 COVER_MACRO = re.compile(r"`PYL_COVER\(\s*(\w+)")
 WAIVER_LINE = re.compile(r'^(\S+)\s+(\S+)\s+"((?:[^"\\]|\\.)*)"\s+(\S.*)$')
-RECORD = re.compile(r"^C '(.*)' (\d+)\s*$")
+
+RECORD = re.compile(r"^C '((?:\x01[^\x01\x02]+\x02[^\x01]*)+)' (\d+)$")
+DATA_TITLE = "# SystemC::Coverage-3"
 
 
 # =============================================================================
-# Data files
+# Merged data
 # =============================================================================
-def read_data(path):
-    points = []
-    for text in path.read_text(errors="replace").splitlines():
+def read_points(path, errors):
+    """Returns {(file, line, column, type, comment): count} of the RTL, each
+    point summed over the instances that verilator_coverage keeps apart."""
+    points = collections.defaultdict(int)
+    for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if number == 1 and text == DATA_TITLE:
+            continue
         match = RECORD.match(text)
         if not match:
+            errors.append(f"{path.name}:{number}: unparsed line: {text[:60]!r}")
             continue
-        fields = {}
-        for item in match.group(1).split("\x01"):
-            key, _, value = item.partition("\x02")
-            if key:
-                fields[key] = value
-        points.append((fields, int(match.group(2))))
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+        if RTL_FILE.match(fields.get("f", "")):
+            key = (fields["f"], int(fields.get("l", 0)), int(fields.get("n", 0)),
+                   fields.get("t"), fields.get("o"))
+            points[key] += int(match.group(2))
     return points
 
 
-def write_data(path, points):
-    with open(path, "w") as handle:
-        handle.write("# SystemC::Coverage-3\n")
-        for fields, count in points:
-            key = "".join(f"\x01{k}\x02{v}" for k, v in fields.items())
-            handle.write(f"C '{key}' {count}\n")
-
-
-def union(points):
-    """Sums each source point over every instance and bench."""
-    merged = collections.OrderedDict()
-    for fields, count in points:
-        key = (fields.get("f"), int(fields.get("l", 0)), fields.get("n"), fields.get("t"),
-               fields.get("o"))
-        merged[key] = merged.get(key, 0) + count
-    return merged
+def stale_sources(build, benches):
+    """RTL files edited after the bench built from them, as Verilator lists
+    the files it read in its dependency file."""
+    changed = set()
+    for bench in benches:
+        obj = build / bench.name / "obj"
+        built = (obj / "sim").stat().st_mtime if (obj / "sim").exists() else 0
+        for name in " ".join(p.read_text() for p in obj.glob("*__ver.d")).split():
+            path = pathlib.Path(name)
+            relative = os.path.relpath(path, ROOT) if path.is_absolute() else name
+            if RTL_FILE.match(relative) and (ROOT / relative).exists() \
+                    and (ROOT / relative).stat().st_mtime > built:
+                changed.add(relative)
+    return changed
 
 
 # =============================================================================
@@ -102,8 +107,7 @@ def locate(waiver, sources):
     return (first, last), None
 
 
-def waived(key, waivers, places):
-    name, line, _, kind, label = key
+def waived(name, line, kind, label, waivers, places):
     for waiver, place in zip(waivers, places):
         if place is None or waiver["file"] != name or not place[0] <= line <= place[1]:
             continue
@@ -148,13 +152,13 @@ def main():
         + sorted((ROOT / "dv").glob("*/tests.txt")))
     benches = [b.parent if b.name == "tests.txt" else b for b in benches]
     known = run_tests.read_known()
-    data_files = {}
+    data_files = []
     for bench in benches:
         for name, _ in run_tests.read_tests(bench, set()):
             data = build / bench.name / "coverage" / f"{name}.dat"
             key = f"{bench.relative_to(ROOT / 'dv')}/{name}"
             if data.exists():
-                data_files[key] = data
+                data_files.append(str(data))
             elif key in known:
                 print(f"note: no coverage data from known failure {key}")
             else:
@@ -163,26 +167,30 @@ def main():
         print("FAIL coverage: no coverage data")
         return 1
 
-    # Merge
-    merged_path = build / "merged.dat"
-    tool = ["verilator_coverage", "--write", str(merged_path), "--write-info",
-            str(build / "merged.info"), *map(str, data_files.values())]
-    if subprocess.run(tool, cwd=ROOT).returncode != 0 or not merged_path.exists():
-        print("FAIL coverage: verilator_coverage could not merge the data files")
-        return 1
+    # Merge and annotate
+    merged = build / "merged.dat"
+    annotate = build / "annotate"
+    merged.unlink(missing_ok=True)
+    shutil.rmtree(annotate, ignore_errors=True)
+    for tool, output in ((["--write", str(merged), *data_files], merged),
+                         (["--annotate", str(annotate), "--annotate-all", "--annotate-points",
+                           "--annotate-min", "1", str(merged)], annotate)):
+        result = subprocess.run(["verilator_coverage", *tool], cwd=ROOT,
+                                stdout=subprocess.DEVNULL)
+        if result.returncode != 0 or not output.exists():
+            print(f"FAIL coverage: verilator_coverage {tool[0]} failed")
+            return 1
 
-    # RTL points only
-    rtl_points = [(f, c) for f, c in read_data(merged_path) if RTL_FILE.match(f.get("f", ""))]
-    write_data(build / "rtl.dat", rtl_points)
-    annotate = ["verilator_coverage", "--annotate", str(build / "annotate"), "--annotate-all",
-                "--annotate-points", "--annotate-min", "1", str(build / "rtl.dat")]
-    if subprocess.run(annotate, cwd=ROOT, stdout=subprocess.DEVNULL).returncode != 0:
-        errors.append("verilator_coverage --annotate failed")
-    points = union(rtl_points)
-
-    # Waivers
+    # Points of the RTL
     sources = {f"rtl/{p.name}": p.read_text().splitlines()
                for p in sorted((ROOT / "rtl").glob("*.sv"))}
+    points = read_points(merged, errors)
+    measured = {key[0] for key in points}
+    stale = sorted(measured - set(sources))
+    if stale:
+        errors.append("coverage data of files no longer in rtl/: " + " ".join(stale))
+
+    # Waivers
     waivers = read_waivers(errors)
     places = []
     for waiver in waivers:
@@ -193,15 +201,12 @@ def main():
 
     # Line/block and branch totals per file
     table = {name: {"line": [0, 0], "branch": [0, 0], "waived": 0} for name in sources}
-    stale = sorted({key[0] for key in points} - set(sources))
-    if stale:
-        errors.append("coverage data of files no longer in rtl/: " + " ".join(stale))
     uncovered, waived_hit = [], []
     for key, count in points.items():
         name, line, _, kind, label = key
         if kind not in ("line", "branch") or name not in table:
             continue
-        waiver = waived(key, waivers, places)
+        waiver = waived(name, line, kind, label, waivers, places)
         if waiver:
             waiver["used"] += 1
             table[name]["waived"] += 1
@@ -213,8 +218,8 @@ def main():
             table[name][kind][0] += 1
         else:
             uncovered.append(key)
+
     # A run of some benches leaves other files without data, so they are not checked
-    measured = {key[0] for key in points}
     for waiver, place in zip(waivers, places):
         if args.benches and waiver["file"] not in measured:
             continue
@@ -239,56 +244,42 @@ def main():
     cells = [f"{total[k][0]:5d}/{total[k][1]:<5d} {percent(*total[k])}" for k in ("line", "branch")]
     report.append(f"{'total':28} {cells[0]:>20} {cells[1]:>20} {total['waived']:7d}")
 
-    # Cover points, every PYL_COVER of the RTL, with the runs that hit each
-    covers = collections.OrderedDict()
+    # Cover points, every PYL_COVER of the RTL
+    hits = collections.defaultdict(int)
+    for (name, _, _, kind, label), count in points.items():
+        if kind == "user":
+            hits[(name, label)] += count
+    covers = []
     for name, lines in sources.items():
         for number, text in enumerate(lines, 1):
-            for match in COVER_MACRO.finditer(text):
-                covers[(name, match.group(1))] = {"line": number, "hits": 0, "runs": set(),
-                                                  "found": False}
-    used = collections.defaultdict(set)
-    for run_key, data in data_files.items():
-        for fields, count in read_data(data):
-            used[data.parent.parent].add(fields.get("f"))
-            cover = covers.get((fields.get("f"), fields.get("o")))
-            if cover is None or fields.get("t") != "user":
-                continue
-            cover["found"] = True
-            cover["hits"] += count
-            if count:
-                cover["runs"].add(run_key)
-    width = max([len(f"{n}:{c['line']} {l}") for (n, l), c in covers.items()] + [11])
+            covers.extend((name, number, m.group(1)) for m in COVER_MACRO.finditer(text))
+    width = max([len(f"{n}:{l} {c}") for n, l, c in covers] + [11])
     report.append("")
-    report.append(f"{'cover point':{width}} {'hits':>10} {'runs':>5}")
+    report.append(f"{'cover point':{width}} {'hits':>10}")
     missed = []
-    for (name, label), cover in covers.items():
+    for name, number, label in covers:
         if args.benches and name not in measured:
             continue
-        waiver = waived((name, cover["line"], None, "user", label), waivers, places)
+        count = hits.get((name, label))
+        waiver = waived(name, number, "user", label, waivers, places)
         status = ""
-        if not cover["hits"] and waiver:
+        if not count and waiver:
             waiver["used"] += 1
             status = f"  waived, {waiver['where']}"
-        elif not cover["hits"]:
-            status = "  MISSED" if cover["found"] else "  MISSED, not elaborated in any bench"
-            missed.append(f"{name}:{cover['line']} {label}")
-        place = f"{name}:{cover['line']} {label}"
-        report.append(f"{place:{width}} {cover['hits']:10d} {len(cover['runs']):5d}{status}")
+        elif not count:
+            status = "  MISSED" if count is not None else "  MISSED, not elaborated in any bench"
+            missed.append(f"{name}:{number} {label}")
+        report.append(f"{name + ':' + str(number) + ' ' + label:{width}} {count or 0:10d}{status}")
 
     # Line numbers of the data hold only for the sources each bench was built from
-    changed = set()
-    for bench_dir, names in used.items():
-        built = (bench_dir / "obj" / "sim").stat().st_mtime
-        changed.update(n for n in names if RTL_FILE.match(n or "") and (ROOT / n).exists()
-                       and (ROOT / n).stat().st_mtime > built)
+    changed = stale_sources(build, benches)
     if changed:
         errors.append("changed since the coverage build, run again: " + " ".join(sorted(changed)))
 
     # Uncovered points with their source text
     with open(build / "uncovered.txt", "w") as handle:
         for name, line, column, kind, label in sorted(uncovered):
-            lines = sources[name]
-            text = lines[line - 1].strip() if line <= len(lines) else ""
+            text = sources[name][line - 1].strip() if line <= len(sources[name]) else ""
             handle.write(f"{name}:{line}:{column} {kind}/{label}  {text}\n")
     with open(build / "waived_hit.txt", "w") as handle:
         for (name, line, column, kind, label), count, where in waived_hit:
@@ -306,7 +297,7 @@ def main():
                   f"{os.path.relpath(build / 'uncovered.txt', ROOT)}")
     report.append(f"waived points that were hit: {len(waived_hit)}, listed in "
                   f"{os.path.relpath(build / 'waived_hit.txt', ROOT)}")
-    report.append(f"annotated sources: {os.path.relpath(build / 'annotate', ROOT)}")
+    report.append(f"annotated sources: {os.path.relpath(annotate, ROOT)}")
     report.extend(f"FAIL coverage: {e}" for e in errors)
     report.append("PASS coverage" if not errors else f"{len(errors)} coverage check(s) failed")
     (build / "summary.txt").write_text("\n".join(report) + "\n")
