@@ -76,5 +76,10 @@ include model/model.mk
 # =============================================================================
 include syn/syn.mk
 
+# =============================================================================
+# Gate-level simulation of the synthesized netlist, outside CI
+# =============================================================================
+include dv/gate/gate.mk
+
 clean:
 	rm -rf $(BUILD)
