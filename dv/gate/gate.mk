@@ -29,7 +29,8 @@ gatesim:
 	start=$$(date +%s); \
 	timeout $(GATE_TIMEOUT) vvp -n $(GATE_BUILD)/tb_gate.vvp $(GATE_ARGS) > $(GATE_BUILD)/run.log 2>&1; \
 	status=$$?; \
-	grep -E "^(NOTE|ERROR|PASS|FAIL)" $(GATE_BUILD)/run.log | head -60; \
+	grep -E "^(NOTE|ERROR)" $(GATE_BUILD)/run.log | head -40; \
+	grep -E "^(PASS|FAIL)" $(GATE_BUILD)/run.log; \
 	echo "gatesim: $(GATE_NETLIST), $$(( $$(date +%s) - start )) s"; \
 	test $$status -eq 0 || { echo "gatesim: vvp exit $$status (124 is the $(GATE_TIMEOUT) s limit)"; exit 1; }; \
 	! grep -q -E "^(ERROR|FAIL)" $(GATE_BUILD)/run.log \

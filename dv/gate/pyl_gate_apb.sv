@@ -23,7 +23,8 @@ module pyl_gate_apb
   input  logic                  pslverr_i
 );
 
-  localparam int unsigned WAIT_LIMIT = 16;
+  localparam int unsigned WAIT_LIMIT   = 16;
+  localparam int unsigned MAX_REPORTED = 10;
 
   int unsigned           errors;
   logic [APB_DATA_W-1:0] prdata_s;
@@ -49,7 +50,7 @@ module pyl_gate_apb
 
   task automatic error(input string text);
     errors++;
-    $display("ERROR %0t: %s: %s", $time, NAME, text);
+    if (errors <= MAX_REPORTED) $display("ERROR %0t: %s: %s", $time, NAME, text);
   endtask
 
   // ===========================================================================

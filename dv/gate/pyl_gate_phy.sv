@@ -104,6 +104,7 @@ module pyl_gate_phy
     if ((tx_valid_s & ~usable) != '0) begin
       error($sformatf("valid %02h on lanes not enabled and ready (%02h)", tx_valid_s, usable));
     end
+
     // Framing, a flit of 4, 8 or 16 cycles at one pattern
     if (!in_flit) begin
       flit_left = pattern_cycles(tx_valid_s);
