@@ -584,7 +584,7 @@ module tb_gate;
     report_unknown();
     $display("NOTE cycle %0d: end of test", cycle);
     errors = u_sink_a.errors + u_sink_b.errors + u_apb_a.errors + u_apb_b.errors +
-             u_phy_ab.errors + u_phy_ba.errors;
+             u_phy_ab.errors + u_phy_ba.errors + u_phy_ab.unknown_flits + u_phy_ba.unknown_flits;
     if (failure == "" && xerrors != 0) begin
       failure = $sformatf("%0d cycles with unknown control outputs", xerrors);
     end
