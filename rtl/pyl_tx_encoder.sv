@@ -207,18 +207,25 @@ module pyl_tx_encoder
       index_q      <= '0;
       mid_valid_q  <= 1'b0;
       sent_valid_q <= 1'b0;
+      crc_q        <= CRC_INIT;
+      sum0_q       <= '0;
+      sum1_q       <= '0;
     end else begin
       index_q      <= index_d;
       mid_valid_q  <= mid_valid_d;
       sent_valid_q <= sent_valid_d;
+      crc_q        <= crc_d;
+      sum0_q       <= sum0_d;
+      sum1_q       <= sum1_d;
     end
   end
 
+  // The running CRC and check sums above are reset although every flit start
+  // reloads them, because the synthesized reload keeps some sum bits unknown
+  // in a gate-level run started from X.
+
   // Data path, qualified by the valids above
   always_ff @(posedge clk_i) begin
-    crc_q      <= crc_d;
-    sum0_q     <= sum0_d;
-    sum1_q     <= sum1_d;
     mid_beat_q <= mid_beat_d;
     sent_hdr_q <= sent_hdr_d;
   end
