@@ -516,4 +516,7 @@ module pyl_link
   `PYL_ASSERT(a_tracker_clocked, tk_up_valid |-> unit_en[UNIT_TRK])
   `PYL_ASSERT(a_unpacker_clocked, m_axis_tvalid_o |-> unit_en[UNIT_UNPK])
 
+  // Nothing leaves while electrical idle is requested or acknowledged
+  `PYL_ASSERT(a_quiet_in_eidle, phy_eidle_req_o || phy_eidle_ack_i |-> phy_tx_valid_o == '0)
+
 endmodule

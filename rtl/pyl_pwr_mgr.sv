@@ -675,7 +675,7 @@ module pyl_pwr_mgr
   `PYL_ASSERT(a_link_up_pulse, link_up_event_q |-> link_up_o && $past(state_q) == LINK_INIT)
   `PYL_ASSERT(a_eidle_four_phase, $rose(eidle_req_q) |-> !phy_eidle_ack_i)
   `PYL_ASSERT(a_standby_held, state_q == LINK_STANDBY |-> tx_hold_o && eidle_req_q)
-  `PYL_ASSERT(a_quiet_in_eidle, phy_eidle_req_o || phy_eidle_ack_i |-> tx_hold_o && lane_tx_idle_i)
+  `PYL_ASSERT(a_hold_in_eidle, phy_eidle_req_o || phy_eidle_ack_i |-> tx_hold_o)
   `PYL_ASSERT(a_wake_bit_taken,
               state_q == LINK_STANDBY && cfg_i.wake |=> wake_q || state_q != LINK_STANDBY)
   `PYL_ASSERT(a_replay_after_eidle, retrain_replay_q |-> $past(state_q) == LINK_RETRAIN)
