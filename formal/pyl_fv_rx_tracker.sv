@@ -183,7 +183,7 @@ module pyl_fv_rx_tracker
   assign unit_store        = u_dut.store_q;
   assign unit_store_offset = u_dut.store_offset_q;
   assign unit_store_index  = u_dut.store_index_q;
-  assign unit_bypass       = u_dut.bypass_q;
+  assign unit_bypass       = taken_q;
   assign unit_write_active = u_dut.write_active_q;
   assign unit_write_row    = u_dut.write_row_q;
   assign unit_write_index  = u_dut.write_index_q;
