@@ -212,8 +212,18 @@ reference peer, the scoreboard or the channel model.
 on the ASAP7 macro build, with the waivers and their reasons in
 ``rtl/lint/waivers.vlt``. ``make elab`` reads the design into Yosys and fails
 on any latch other than the ten clock gates, on a combinational loop, and on an
-undriven or multiply driven net. ``make model`` runs the Murphi models outside
+undriven or multiply driven net. It also fails on any unit output whose
+fan-in reaches a unit input without passing a register, and lists such outputs
+in ``build/elab/crossings.txt``. ``make model`` runs the Murphi models outside
 CI (see the model-check document).
+
+``make synth`` and ``make pnr`` run outside CI. The synthesis timing report
+has a section that lists every timed path through a unit input and then an
+output of the same unit, found by OpenSTA on the hierarchical netlist, and the
+target fails unless the list is empty. ``make gatesim`` simulates two
+instances of the synthesized netlist in Icarus, started from X, with 300
+messages each way and a width change, and fails on any unknown control output
+from two cycles after reset release.
 
 ``make coverage`` builds every bench with Verilator line and cover-property
 coverage, runs every test and merges the data. Verilator's line points are one
@@ -282,6 +292,8 @@ the RTL and runs every test of the unit bench named in its row. The faults are
 deliberate test bugs, never part of the product. The 30 rows were drawn by
 ``dv/scripts/mutants.py`` with ``shuf`` on a fixed random source, three per
 unit, control and data lines mixed, and the table was committed before any run.
+Rows M10 and M14 left the table because the handshake changes removed their
+lines, and M31 and M32 were drawn for the same units to replace them.
 A run that fails, including by its cycle watchdog or an assertion, kills the
 mutant. A build error or a wall-clock limit is not a kill. One survivor is
 waived in ``dv/mutants_waived.txt`` with its reason.
@@ -290,7 +302,7 @@ waived in ``dv/mutants_waived.txt`` with its reason.
 ==============
 
 Each open issue is listed below with its reason. The list is kept equal to
-``dv/known_failures.txt`` and the measured shortfalls.
+``dv/known_failures.txt`` (empty in this release) and the measured shortfalls.
 
 .. list-table::
    :header-rows: 1
@@ -298,28 +310,45 @@ Each open issue is listed below with its reason. The list is kept equal to
 
    * - Item
      - Reason
-   * - Layout of most units
-     - ``make pnr`` lays out the design unit by unit, because the whole is past
-       40,000 cells. Only ``pyl_link_ctrl`` and ``pyl_pwr_mgr`` have been taken
-       through it. ``pyl_tx_packer`` (49,000 cells) and ``pyl_rx_decoder``
-       (38,000) are near or past the limit alone and have no size parameter.
-   * - Gate-level simulation
-     - The synthesized netlist has not been simulated in Icarus, so the check
-       that it leaves reset with every control output known has not been run.
-   * - Unbounded proofs
-     - Every formal proof is bounded (section 5). The sequence wrap of the
-       reduced size is not reached within the depths.
+   * - Packer layout
+     - ``pyl_tx_packer`` misses its output budget on ``flit_o`` in ``make
+       pnr``: the best worst slack was -136 ps at the slow corner after clock
+       tree synthesis (-24 ps after placement with ideal clocks), and the run
+       was stopped there. The flit output is a multiplexer of the packer's slot
+       ring, whose registered select fans out to about 1,900 multiplexers, and
+       the unit's own clock insertion delay (about 300 ps) counts against the
+       900 ps driver budget. Registering the flit output would cost a cycle of
+       latency (20 of 24) and 1,900 flops, and was not done in this release.
+   * - Layout of the remaining units
+     - PNR_MISSING
+   * - Hold padding between units
+     - The 50 ps minimum input delay ignores the driving unit's clock
+       insertion delay, so a unit layout pads every input register against an
+       unskewed driver (4,901 hold buffers in ``pyl_rx_decoder``). The figure
+       is safe but costs area.
+   * - Proofs at the shipped size
+     - Bounded only (17 cycles for the retry controller, 19 for the tracker),
+       with no sequence wrap. The NAK bound is proved under the assumption that
+       no other NAK, replay timeout or retrain replay arrives while the NAKed
+       flit waits. Liveness beyond that bound is not proved, and the
+       invariants of the proofs are not part of the SVA checkers.
    * - Clock-enable margin
-     - The summed enables at 10% load measure 19.1% against 20%. The packer
+     - The summed enables at 10% load measure 19.0% against 20%. The packer
        (29%) and the decoder (25%) are the largest shares.
    * - Transmit latency segment
      - From the last slot to beat 0 at the PHY takes 6 cycles against the
        plan's 5. The total of 19 cycles meets the 24-cycle target.
-   * - Transmit ready path
-     - The ready from the lane adapter reaches the packer and the manager's
-       timers combinationally through the encoder and the retry controller
-       (30 to 35 cells). It meets timing before placement with 790 ps of
-       slack, but it is the deepest logic of the design.
-   * - Timing after placement
-     - The timing figures of ``make synth`` are before placement, with no wire
-       parasitics.
+   * - Gate-level run
+     - ``make gatesim`` runs one test on the Yosys netlist of ``make synth``
+       with zero delays, before placement and buffering. The encoder's running
+       CRC and check sums are reset so that the run from X stays known.
+   * - Wake write during standby entry
+     - A ``CTRL.WAKE`` write between the expiry of the idle count and the
+       electrical-idle request is specified but not tested. A transmit beat in
+       that window is tested (``unit/pwr_mgr/pwr_standby_race``).
+   * - Register header
+     - ``sw/pyl_regs.h`` is not compiled by any test. The unit bench checks the
+       bit positions it gives.
+   * - Murphi models
+     - They leave out time, flit contents and the replay count, and the
+       replay model runs near its five-minute limit on a loaded host.

@@ -9,9 +9,9 @@ AXI4-Stream port. It drives an eight-lane PHY interface of 64 bits per lane per
 clock at 333 MHz and runs at x8, x4 or x2. An APB4 port holds configuration,
 status and counters.
 
-This is release 1.0. Every feature below is built and passes its tests, and no
-data corruption or hang is known. What remains open is listed under Known
-issues.
+Every feature below is built and passes its tests, and no data corruption or
+hang is known. Release 1.0 waits for the layout of every unit to pass `make
+pnr` (see Known issues).
 
 ```
               +------------------------------ pyl_link ------------------------------+
@@ -96,11 +96,19 @@ two-instance bench with a 33 and 34 cycle channel delay.
 | Longest stall per width change, x8 to x2 and back | at most 128 cycles | 16 cycles | `top/width_change`, `top/width_change_replay` |
 | Backlogged slots per cycle at x8, x4, x2 | report (ceilings 3.75, 1.875, 0.9375) | 3.71, 1.87, 0.936 | `top/traffic_x8`, `top/traffic_x4`, `top/traffic_x2` |
 
-COVERAGE_LINE
+`make coverage` measured 99.6% of the RTL's line/block points (267 of 268) and
+99.4% of its branch points (499 of 502) over every test, after the exclusions
+of `dv/coverage_waivers.txt`, with every cover point of the RTL hit.
 
-FORMAL_LINE
+`make formal` proves the ordering, ownership, credit, window and NAK-bound
+properties of the retry controller and the tracker unbounded (k-induction) at a
+reduced size of four flits over sixteen sequence numbers, and bounded at the
+shipped size (17 and 19 cycles). `make formal-deep`, outside CI, reaches a
+sequence wrap with the window full at cycle 66 of the reduced size.
 
-MUTANTS_LINE
+`make mutants` kills 29 of the 30 deliberate one-line faults of
+`dv/mutants.tsv`. The survivor is waived as equivalent, with its reason, in
+`dv/mutants_waived.txt`.
 
 ## Timing sign-off
 
@@ -114,12 +122,39 @@ between two unit layouts. A path that entered and left one unit would get
 -300 ps, so it fails the unit's own layout. The minimum delays between units
 are -50 ps (output) and 50 ps (input).
 
-SYNTH_LINE
+`make synth` (outside CI) synthesized the whole design for ASAP7 with the
+fakeram and fakeregfile macros: 168,908 cells, worst setup slack +1,106 ps and
+worst hold slack +75 ps at the slow corner (+1,626 ps and +28 ps at the fast
+corner) with the 3,000 ps clock, before placement. Its report lists no timed
+path that enters and leaves one unit.
 
-PNR_LINE
+The whole design is past 40,000 cells, so `make pnr` lays it out unit by unit
+with the stock OpenROAD flow, from the one `syn/config.mk` and SDC, each unit
+whole. The units below passed: every net routed, no router DRC violation, and
+positive setup and hold slack at the slow (WC) and fast (BC) corners.
 
-GATESIM_LINE
+| Unit | Cells | Macros | Core area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Clean |
+|---|---|---|---|---|---|---|---|---|---|
+| `pyl_lane_rx` | 5,097 | 0 | 1,603 | 459.3 | 11.2 | 691.1 | 36.8 | 0 | yes |
+| `pyl_link_ctrl` | 1,207 | 0 | 274 | 525.5 | 3.9 | 725.5 | 25.0 | 0 | yes |
+| `pyl_pwr_mgr` | 2,845 | 0 | 750 | 337.9 | 4.7 | 640.6 | 21.4 | 0 | yes |
+
+The other units are not signed off yet. `pyl_tx_packer` misses its output
+budget: the best worst setup slack was -136 ps at the slow corner after clock
+tree synthesis, on the flit output multiplexer, and the run was stopped there.
+PNR_REST
+
+`make gatesim` (outside CI) ran two instances of the synthesized netlist of
+`make synth` back to back in Icarus, with the ASAP7 cell models and the
+project's macro models, every flop starting at X. Every control output was
+known from reset on, and 300 messages each way at x8, with a change to x2 and
+back, were delivered and checked. GATESIM_RESULT
 
 ## Known issues
 
-KNOWN_LINE
+The known issues are listed, each with its reason, in section 6 of
+`doc/verification_plan.rst`. In short: the packer's layout misses its output
+budget and the layouts of several units are not finished, the proofs at the
+shipped size are bounded, the clock-enable margin is 1.0% of unit-cycles, the
+minimum input delay between units pads hold more than needed, and the
+gate-level run covers one test on the netlist before placement.
