@@ -683,8 +683,7 @@ unit's enable is raised in the cycle its upstream valid rises, so it is clocked
 in the cycle the work arrives, and it falls when the unit has nothing in flight.
 Each enable is formed in ``pyl_link`` as the unit's ``busy_o`` or its wake
 term, and the testbench reads the ten enables at the net ``unit_en`` of
-``pyl_link``. The RAMs are
-accessed only with their chip enables.
+``pyl_link``. The RAMs are accessed only with their chip enables.
 
 9 Timers
 ========
@@ -1126,7 +1125,15 @@ Counter events are high for exactly one cycle per event. Every unit except the
 power and width manager runs on its own gated clock, enabled by the unit's
 ``busy_o`` or by a wake term that ``pyl_link`` forms from the unit's upstream
 valids, and by reset. A unit therefore keeps ``busy_o`` high whenever a clock
-edge could change its state with its inputs at rest.
+edge could change its state with its inputs at rest, and while it holds an
+output valid, so that it sees the ready that takes the transfer.
+
+Every output of a unit is driven from the unit's own registers, never
+combinationally from a unit input. A ready therefore comes from registered
+state and never depends on the valid it answers, and a level that one unit
+registers from another (such as the tracker's ACK, NAK and credit in the link
+controller) comes with a wake pulse when it moves. Logic in ``pyl_link`` is
+limited to the wake terms, the clock enables and the counter events.
 
 15.2 Unit connections
 ---------------------
