@@ -320,7 +320,13 @@ Each open issue is listed below with its reason. The list is kept equal to
        900 ps driver budget. Registering the flit output would cost a cycle of
        latency (20 of 24) and 1,900 flops, and was not done in this release.
    * - Layout of the remaining units
-     - PNR_MISSING
+     - ``pyl_lane_rx``, ``pyl_link_ctrl`` and ``pyl_pwr_mgr`` pass ``make
+       pnr``. ``pyl_rx_decoder`` and ``pyl_lane_tx`` were still in detailed
+       routing when the runs ended (the decoder with 3,919 router violations
+       left after its second iteration). ``pyl_retry``, ``pyl_tx_encoder``,
+       ``pyl_regs``, ``pyl_rx_tracker`` and ``pyl_rx_unpacker`` have not been
+       laid out at their current RTL. Layout sign-off of every unit is what
+       release 1.0 waits for.
    * - Hold padding between units
      - The 50 ps minimum input delay ignores the driving unit's clock
        insertion delay, so a unit layout pads every input register against an

@@ -142,13 +142,18 @@ positive setup and hold slack at the slow (WC) and fast (BC) corners.
 The other units are not signed off yet. `pyl_tx_packer` misses its output
 budget: the best worst setup slack was -136 ps at the slow corner after clock
 tree synthesis, on the flit output multiplexer, and the run was stopped there.
-PNR_REST
+`pyl_rx_decoder` (38,000 cells) was in detailed routing with 3,919 router
+violations left after the second iteration, and `pyl_lane_tx` in detailed
+routing, when the runs ended. `pyl_retry`, `pyl_tx_encoder`, `pyl_regs`,
+`pyl_rx_tracker` and `pyl_rx_unpacker` have not been taken through the
+layout of their current RTL.
 
 `make gatesim` (outside CI) ran two instances of the synthesized netlist of
 `make synth` back to back in Icarus, with the ASAP7 cell models and the
 project's macro models, every flop starting at X. Every control output was
 known from reset on, and 300 messages each way at x8, with a change to x2 and
-back, were delivered and checked. GATESIM_RESULT
+back, were delivered and checked by the bench (2,292 cycles, PASS). The run
+uses zero delays on the netlist before placement.
 
 ## Known issues
 
