@@ -322,8 +322,8 @@ Each open issue is listed below with its reason. The list is kept equal to
    * - Layout of the remaining units
      - ``pyl_lane_rx``, ``pyl_link_ctrl`` and ``pyl_pwr_mgr`` pass ``make
        pnr``. ``pyl_rx_decoder`` and ``pyl_lane_tx`` were still in detailed
-       routing when the runs ended (the decoder with 3,919 router violations
-       left after its second iteration). ``pyl_retry``, ``pyl_tx_encoder``,
+       routing when the runs ended (the decoder with 1,675 router violations
+       left after its second pass). ``pyl_retry``, ``pyl_tx_encoder``,
        ``pyl_regs``, ``pyl_rx_tracker`` and ``pyl_rx_unpacker`` have not been
        laid out at their current RTL. Layout sign-off of every unit is what
        release 1.0 waits for.

@@ -142,8 +142,8 @@ positive setup and hold slack at the slow (WC) and fast (BC) corners.
 The other units are not signed off yet. `pyl_tx_packer` misses its output
 budget: the best worst setup slack was -136 ps at the slow corner after clock
 tree synthesis, on the flit output multiplexer, and the run was stopped there.
-`pyl_rx_decoder` (38,000 cells) was in detailed routing with 3,919 router
-violations left after the second iteration, and `pyl_lane_tx` in detailed
+`pyl_rx_decoder` (38,000 cells) was in detailed routing with 1,675 router
+violations left after its second pass, and `pyl_lane_tx` in detailed
 routing, when the runs ended. `pyl_retry`, `pyl_tx_encoder`, `pyl_regs`,
 `pyl_rx_tracker` and `pyl_rx_unpacker` have not been taken through the
 layout of their current RTL.
