@@ -53,3 +53,12 @@ export CORE_UTILIZATION    ?= 40
 export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
 export PLACE_DENSITY       ?= 0.60
+
+# The decoder brings about 2,500 flit and lane pins to a small core, and at
+# 40 % its detailed routing did not converge (1,675 violations after two
+# passes, most of them M2 end-of-line keep-outs next to the flit registers).
+# It gets a larger core and an even spread instead.
+ifeq ($(DESIGN_NAME),pyl_rx_decoder)
+export CORE_UTILIZATION     = 30
+export PLACE_DENSITY        = 0.45
+endif
