@@ -288,10 +288,16 @@ the NAKed flit waits. The same properties are written as concurrent SVA in
 benches.
 
 ``make mutants`` applies each one-line fault of ``dv/mutants.tsv`` to a copy of
-the RTL and runs every test of the unit bench named in its row. The faults are
-deliberate test bugs, never part of the product. The 30 rows were drawn by
-``dv/scripts/mutants.py`` with ``shuf`` on a fixed random source, three per
-unit, control and data lines mixed, and the table was committed before any run.
+the RTL and runs the test named in its row, or every test of the row's unit
+bench where no test is named. The faults are deliberate test bugs, never part
+of the product. The 30 rows were drawn by ``dv/scripts/mutants.py`` with
+``shuf`` on a fixed random source, three per unit, and the table was committed
+before any run. The test of each row is the one that killed it in the first
+full-bench run of the table, filled in from that run's output. The draw took
+two control lines and one data line in every unit, so the table holds 20
+control and 10 data faults where half of each was asked for. Rows cannot leave
+the table for this, and the script now alternates the odd line between control
+and data for later draws.
 Rows M10 and M14 left the table because the handshake changes removed their
 lines, and M31 and M32 were drawn for the same units to replace them.
 A run that fails, including by its cycle watchdog or an assertion, kills the

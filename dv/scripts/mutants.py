@@ -7,7 +7,8 @@ fault for each from a fixed list of operators and appends rows to the table.
 Rows already in the table are kept; a later draw only adds rows.
 
 run: applies each row to a copy of rtl/ under build/mutants, builds the row's
-bench against the copy and runs every line of its tests.txt. A row is killed
+bench against the copy and runs the test the table names for it, or every line
+of the bench's tests.txt for a row whose test is still '-'. A row is killed
 when a run fails or its watchdog fires. A build error or a wall-clock limit is
 not a kill. Only rows of the units given on the command line are run."""
 
@@ -21,7 +22,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants.tsv"
-HEADER = "id\tunit\tfile\tline\tkind\told\tnew\tbench\n"
+HEADER = "id\tunit\tfile\tline\tkind\told\tnew\tbench\ttest\n"
 
 # Unit, its files and the bench whose tests must catch its faults
 UNITS = {
@@ -120,16 +121,18 @@ def draw(args):
             pool = [c for c in pool if (c[0], str(c[1])) not in taken]
             control = shuf([c for c in pool if c[2] == "control"], args.seed)
             data = shuf([c for c in pool if c[2] == "data"], args.seed)
-            picks = control[: (args.per_unit + 1) // 2] + data[: args.per_unit // 2]
+            # Units take the odd line in turn, so the draw stays half control
+            controls = (args.per_unit + index % 2) // 2
+            picks = control[:controls] + data[: args.per_unit - controls]
             picks += [c for c in control + data if c not in picks][: args.per_unit - len(picks)]
             for path, number, kind, old, new in picks:
                 table.write(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{old.strip()}\t"
-                            f"{new.strip()}\t{bench}\n")
+                            f"{new.strip()}\t{bench}\t-\n")
                 next_id += 1
 
 
 def run_one(row, timeout):
-    ident, unit, path, number, kind, old, new, bench = row
+    ident, unit, path, number, kind, old, new, bench, test = row
     work = ROOT / "build" / "mutants" / ident
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
@@ -148,9 +151,13 @@ def run_one(row, timeout):
     target.write_text("".join(lines))
     cmd = [sys.executable, str(work / "dv" / "scripts" / "run_tests.py"), "--build",
            f"build/mutants/{ident}/build", "--timeout", str(timeout), bench]
+    if test != "-":
+        cmd += ["--only", test]
     # The copy's runner resolves paths from the copy's root
     result = subprocess.run(cmd, cwd=work, capture_output=True, text=True)
     out = result.stdout
+    if "no test matched" in out:
+        return ident, "error", f"no test {test} in {bench}"
     if "build failed" in out:
         return ident, "error", "build failed"
     if re.search(r"^FAIL .*wall-clock", out, re.M) and not re.search(r"^FAIL (?!.*wall-clock)", out, re.M):

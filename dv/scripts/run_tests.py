@@ -36,7 +36,7 @@ def read_known():
     return known
 
 
-def read_tests(bench, tags):
+def read_tests(bench, tags, only=()):
     runs = []
     for line in (bench / "tests.txt").read_text().splitlines():
         line = line.strip()
@@ -47,6 +47,8 @@ def read_tests(bench, tags):
         if words[0].startswith("@"):
             tag = words.pop(0)[1:]
         if tag and tag not in tags:
+            continue
+        if only and words[0] not in only:
             continue
         runs.append((words[0], words[1:]))
     return runs
@@ -102,11 +104,13 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
                         help="benches built and runs started at once")
+    parser.add_argument("--only", default="", help="comma-separated test names, default: every test")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and cover-property coverage, one .dat per run")
     args = parser.parse_args()
 
     tags = set(t for t in args.tags.split(",") if t)
+    only = set(t for t in args.only.split(",") if t)
     benches = [ROOT / b for b in args.benches] if args.benches else (
         sorted((ROOT / "dv" / "unit").glob("*/tests.txt")) + sorted((ROOT / "dv").glob("*/tests.txt")))
     benches = [b.parent if b.name == "tests.txt" else b for b in benches]
@@ -121,7 +125,7 @@ def main():
         for bench in benches:
             ok, log = builds[bench].result()
             rel = bench.relative_to(ROOT / "dv")
-            runs = read_tests(bench, tags)
+            runs = read_tests(bench, tags, only)
             if not ok:
                 for name, _ in runs:
                     key = f"{rel}/{name}"
@@ -155,6 +159,9 @@ def main():
                     failed += 1
                     print(f"FAIL  {key}: {reason}, see {log.relative_to(ROOT)}")
 
+    if only and passed + failed + expected == 0:
+        print("no test matched " + ",".join(sorted(only)))
+        return 1
     print(f"known failures: {expected}")
     if unexpected_pass:
         print("listed as known failures but passed: " + " ".join(unexpected_pass))
