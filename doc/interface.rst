@@ -23,9 +23,6 @@ reset (``rst_ni``). The APB4 port runs on the same clock. The link runs at x8,
 x4 or x2, where a flit takes 4, 8 or 16 cycles. This document calls that period
 a flit time.
 
-Every number that verification needs is given once in this document. Where a
-rule says "the specification's limit", it refers to the figures below.
-
 2 Ports
 =======
 
@@ -123,7 +120,7 @@ are in bits.
    * - ``pready_o``
      - 1
      - out
-     - APB ready, low in reset, otherwise high (no wait states)
+     - APB ready (section 11.1)
    * - ``pslverr_o``
      - 1
      - out
@@ -181,7 +178,7 @@ slot hold its length in slots minus one. A beat can hold the end of one message
 and the start of the next, and a message can span several beats. The rules
 below apply to both ports.
 
-- ``TKEEP`` keeps a prefix of 1 to 4 whole slots: each 16-bit group of
+- ``TKEEP`` keeps a prefix of 1 to 4 whole slots. Each 16-bit group of
   ``TKEEP`` is all ones or all zeros, and no kept group follows a dropped one.
 - ``TUSER[s]`` is set exactly on the kept slots that are the first slot of a
   message.
@@ -245,7 +242,8 @@ the receiver.
 4.2 Header
 ----------
 
-The header is 48 bits. Header bit i is bit (i mod 8) of flit byte (i div 8).
+The header is 48 bits, with the fields listed below. Header bit i is bit
+(i mod 8) of flit byte (i div 8).
 
 .. list-table::
    :header-rows: 1
@@ -260,8 +258,9 @@ The header is 48 bits. Header bit i is bit (i mod 8) of flit byte (i div 8).
        counted as a protocol drop and ignored)
    * - Sequence
      - 11:2
-     - Payload flit: its sequence number. Control flit: the sequence number of
-       the last new payload flit sent (1023 before the first). Init flit: 0.
+     - The sequence number of a payload flit. A control flit carries the
+       sequence number of the last new payload flit sent (1023 before the
+       first), and an init flit carries 0.
    * - ACK
      - 21:12
      - Sequence number of the last payload flit received in order (1023 before
@@ -319,8 +318,8 @@ below. Other codes are ignored by the receiver.
      - The sender is retraining its transmitter (section 7.7)
    * - 9
      - CREDIT_REQ
-     - The sender has waited for credit; the receiver answers with a header
-       that carries its current credit count (section 7.3)
+     - The sender has waited for credit. The receiver answers with a header
+       that carries its current credit count (section 7.3).
 
 A power message is carried by exactly one outgoing header. A message that a
 lost flit carried is recovered by the sender's timeout (width request) or by
@@ -377,7 +376,7 @@ The receiver starts a flit on the first cycle with a nonzero valid pattern
 after a cycle with pattern 0x00, or on the cycle after a flit ends while the
 pattern stays nonzero. It takes the width from the pattern of that first cycle
 and counts 4, 8 or 16 cycles. A cycle inside a flit whose pattern differs from
-the first, including 0x00, ends the flit: that cycle and the partial flit are
+the first, including 0x00, ends the flit. That cycle and the partial flit are
 discarded, the ``FRAME_ERR`` event is counted once, and the next cycle with a
 nonzero pattern starts a new flit. A first cycle with an invalid pattern (not
 0x03, 0x0F or 0xFF) is discarded and counted, and the receiver waits for the
@@ -394,8 +393,8 @@ regained at the next cycle with pattern 0x00, which a retrain guarantees
 
 Payload flits carry sequence numbers modulo 1024, starting at 0 after each
 link-up. Control and init flits need no credit and no sequence number and are
-never replayed. The sender never has more than 64 unacknowledged payload flits:
-it sends a new flit with sequence number s only if s minus the oldest
+never replayed. The sender never has more than 64 unacknowledged payload
+flits. It sends a new flit with sequence number s only if s minus the oldest
 unacknowledged sequence number, modulo 1024, is below 64.
 
 7.2 Acknowledgement
@@ -424,17 +423,19 @@ credits returned), both modulo 128. The returned count never moves backwards,
 so a header whose credit count would reduce the available credit, or make it
 exceed 64, is ignored for credit and counted as ``ACK_BAD``.
 
-The receive flit buffer and the credit pool hold 64 flits, where the
-requirements name a 32-flit reorder buffer. Note that 32 entries would cover
-the NAK round trip alone: a corrupted flit's retransmission arrives about 28
-flit times at x8 after the flit itself. The buffer entry and its credit, though,
-return to the sender only when the unpacker has consumed the flit, about 52 to
-55 flit times after it was first sent, because the flits behind the gap wait in
-the buffer until the retransmission fills it. With a 32-entry pool the sender
-would stall for about 20 flit times per lost flit, about 2% of goodput at the
-noisy-link error rates (byte errors at 1e-4, flit corruption at 1e-3). The
-buffer is therefore 64 entries, equal to the window. The cost is 32 more
-entries of 256 bytes, 65,536 bits of RAM (eight more ASAP7 register-file
+The receive flit buffer and the credit pool hold 64 flits, where the Poissy-LL
+requirements (Units, Rx sequence tracker) name a 32-flit reorder buffer. The
+figures that follow are the budget of the Poissy-LL architecture, section 5
+(Ordering, flow control and replay). Note that 32 entries would cover the NAK
+round trip alone, because a corrupted flit's retransmission arrives about 28
+flit times at x8 after the flit itself. The buffer entry and its credit,
+though, return to the sender only when the unpacker has consumed the flit,
+about 52 to 55 flit times after it was first sent, because the flits behind
+the gap wait in the buffer until the retransmission fills it. With a 32-entry
+pool the sender would stall for about 20 flit times per lost flit, about 2% of
+goodput at the noisy-link error rates (byte errors at 1e-4, flit corruption at
+1e-3). The buffer is therefore 64 entries, equal to the window. The cost is 32
+more entries of 256 bytes, 65,536 bits of RAM (eight more ASAP7 register-file
 macros).
 
 When a payload flit has waited without credit for the credit timeout, the sender
@@ -454,19 +455,19 @@ occupied entry in the window always holds the same sequence number. The ACK
 advances over a flit only when it was stored after the ACK, never over an
 entry that still holds an older flit waiting for the unpacker, so with all 64
 entries waiting the ACK stays put. A good payload flit with (ACK - s) mod 1024
-below 64 (already delivered) or already held is a duplicate: it is dropped, the
+below 64 (already delivered) or already held is a duplicate. It is dropped, the
 ``DUP`` event is counted and the ACK is reported again in a header within the
 ACK bound. Any other good payload flit is dropped and counted as
 ``PROTO_DROP``.
 
-A flit is missing when a later sequence number has been seen: from a stored
-payload flit, or from the sequence field of a control flit (the last new flit
-sent), which detects the loss of the last flit of a burst. The receiver NAKs the
-oldest missing flit that has not been NAKed, or whose NAK timed out, with
-offset (missing - ACK) mod 1024 (1 to 64, 7 bits). One NAK goes out per
-header. A missing flit is NAKed again only after the NAK timeout, counted from
-the header that carried its last NAK. A NAK is sent in a control flit when no
-payload flit leaves in the next flit time.
+A flit is missing when a later sequence number has been seen, either in a
+stored payload flit or in the sequence field of a control flit (the last new
+flit sent). The latter detects the loss of the last flit of a burst.
+The receiver NAKs the oldest missing flit that has not been NAKed, or whose
+NAK timed out, with offset (missing - ACK) mod 1024 (1 to 64, 7 bits). One NAK
+goes out per header. A missing flit is NAKed again only after the NAK timeout,
+counted from the header that carried its last NAK. A NAK is sent in a control
+flit when no payload flit leaves in the next flit time.
 
 The sender retransmits a flit once per NAK received for it, ahead of new flits,
 oldest first. A NAK for a flit already waiting for retransmission merges with
@@ -485,9 +486,11 @@ reason.
 7.6 Replay count
 ----------------
 
-Every retransmission of a flit counts against it, whether caused by a NAK or
-the replay timeout. When one flit would need a fifth retransmission, the end
-retrains instead (section 7.7).
+Every retransmission (replay) of a flit counts against it, whether caused by a
+NAK or the replay timeout. A replay has failed when the flit needs another
+one. After four failed replays of one flit, the end retrains instead of
+replaying that flit again (section 7.7). The flit has then been sent five
+times, once new and four times as a replay.
 
 7.7 Retrain
 -----------
@@ -522,10 +525,9 @@ A control flit is requested when a NAK, a power message or a ``CREDIT_REQ``
 answer is waiting, when ACK or credit progress has gone unreported for the ACK
 bound in cycles, or when the number of payload flits received since the last
 report reaches the ACK bound in flits while progress is unreported. Progress
-means a change of the ACK or
-credit count since the last header sent, or a duplicate received. With the
-default bounds a one-way stream runs at full rate without a window or credit
-stall.
+means a change of the ACK or credit count since the last header sent, or a
+duplicate received. With the default bounds a one-way stream runs at full rate
+without a window or credit stall.
 
 8 Link states and power
 =======================
@@ -545,8 +547,8 @@ The link state machine has the states below. The state is readable in the
      - Meaning
    * - 0
      - QUIET
-     - After this end's reset: send init flits with seen clear, ignore every
-       received flit for the quiet time
+     - Entered after this end's reset. Init flits with seen clear are sent,
+       and every received flit is ignored for the quiet time.
    * - 1
      - INIT
      - Send init flits, wait for an init flit with seen set
@@ -574,22 +576,22 @@ must exceed the worst-case round trip (default 512 cycles).
 
 An init flit carries a seen bit, set once an init flit from the peer has
 arrived (outside QUIET), and an up bit, set once the sender is up. In INIT, an
-end goes up when it receives an init flit with the seen bit set, and it answers
-that flit with one init flit of its own when the flit's up bit is clear. An end that is
-up answers an init flit that has the seen bit set and the up bit clear with one
-init flit of its own, and never answers one with the up bit set. At link-up the
-sequence numbers, ACK (1023), NAK state and credits (64) start fresh, the
-``LINK_UP`` event and interrupt are raised, and the width in the ``CTRL``
-register is negotiated (x8 after reset). Payload and control flits received
-while not up are ignored. Each end sends at most one answer after its own
-link-up, within one round trip, and no init flit after that. This needs an init
-period longer than the round trip, which the default meets.
+end goes up when it receives an init flit with the seen bit set, and it
+answers that flit with one init flit of its own when the flit's up bit is
+clear. An end that is up answers an init flit that has the seen bit set and the
+up bit clear with one init flit of its own, and never answers one with the up
+bit set. At link-up the sequence numbers, ACK (1023), NAK state and credits
+(64) start fresh, the ``LINK_UP`` event and interrupt are raised, and the width
+in the ``CTRL`` register is negotiated (x8 after reset). Payload and control
+flits received while not up are ignored. Each end sends at most one answer
+after its own link-up, within one round trip, and no init flit after that. This
+needs an init period longer than the round trip, which the default meets.
 
 8.3 Peer reset and restart
 --------------------------
 
 An init flit without the seen bit that arrives while the end is up (or
-retraining) means that the peer was reset. The end then restarts: the replay
+retraining) means that the peer was reset, and the end restarts. The replay
 buffer, the receive flit buffer, the NAK state and the credits are discarded,
 the transmitter returns to x2 and lanes 0 and 1, a message in progress at the
 receive port is ended by an abort beat (section 3.3), the ``PEER_RESET`` event
@@ -623,24 +625,28 @@ request only when both match. Any other acknowledge is ignored.
 
 A request that goes unanswered within the width timeout is repeated. A request
 whose tag equals that of the last request this end answered is acknowledged
-again and changes nothing else: the end neither switches its transmitter again
-nor drops its own request. When both ends request different widths at once,
-the narrower wins: an end that receives a new request narrower than its own
-outstanding one drops its own and answers; an end that receives a new request
-wider than its own outstanding one ignores it and forgets the tag of the request it answered
-last, so that the peer's next request is never taken for a repeat. Two
-requests for the same width
-are both acknowledged. A write of ``CTRL.TARGET_WIDTH`` while a request is
-outstanding is held, and when the request completes a new request is sent if
-the held target differs from the width in force. A request dropped because a
-narrower one won discards a held write. A lane is disabled once neither
-direction uses it: the transmit width in force, the width of the last flit
-received, and a request in progress keep their lanes enabled, and lanes 0 and
-1 are always enabled while the end is awake. A change requested during a
-retrain waits until the retrain ends. A change requested in standby takes effect
-after the next wake. A replay in progress does not delay a width change. Each
-completed change of the transmit width counts the ``WIDTH_CHANGE`` event and
-raises the interrupt.
+again and changes nothing else. The end neither switches its transmitter again
+nor drops its own request.
+
+When both ends request different widths at once, the narrower wins. An end
+that receives a new request narrower than its own outstanding one drops its
+own and answers. An end that receives a new request wider than its own
+outstanding one ignores it and forgets the tag of the request it answered last,
+so that the peer's next request is never taken for a repeat. Two requests for
+the same width are both acknowledged.
+
+A write of ``CTRL.TARGET_WIDTH`` while a request is outstanding is held, and
+when the request completes a new request is sent if the held target differs
+from the width in force. A request dropped because a narrower one won discards
+a held write. A change requested during a retrain waits until the retrain
+ends. A change requested in standby takes effect after the next wake. A replay
+in progress does not delay a width change.
+
+A lane is disabled once neither direction uses it. The lanes of the transmit
+width in force, of the width of the last flit received and of a request in
+progress stay enabled, and lanes 0 and 1 are always enabled while the end is
+awake. Each completed change of the transmit width counts the
+``WIDTH_CHANGE`` event and raises the interrupt.
 
 8.5 Standby and wake
 --------------------
@@ -668,8 +674,9 @@ event, a received flit or the start of a width change cancels the entry, and
 the count starts again once the idle condition holds. A wake event after the
 request is kept until the PHY acknowledges electrical idle, and the end then
 wakes at once. A woken end releases electrical idle and sends nothing until
-the cycle after the PHY drops the acknowledge. The PHY drops the acknowledge only when the
-lanes can carry a flit to the peer's receiver, so its wake time is end to end.
+the cycle after the PHY drops the acknowledge. The PHY drops the acknowledge
+only when the lanes can carry a flit to the peer's receiver, so its wake time
+is end to end.
 The PHY parks a receiver only while the peer's transmitter is in electrical
 idle, so an awake end never transmits into a parked receiver. The first message
 after a wake reaches the peer's receive port within 64 cycles plus the PHY's
@@ -688,8 +695,10 @@ term, and the testbench reads the ten enables at the net ``unit_en`` of
 9 Timers
 ========
 
-Every timer counts cycles of ``clk_i`` and is set in a register of section 11.
-A value of 0 is treated as 1.
+The timers are listed below. Each is set in a register of section 11.2 and
+counts cycles of ``clk_i``, except the ACK bound in flits, which counts
+received payload flits. A register value of 0 acts as 1, so every range
+starts at 1.
 
 .. list-table::
    :header-rows: 1
@@ -701,7 +710,7 @@ A value of 0 is treated as 1.
      - Use
    * - Coalescing hold H
      - 40
-     - 0 to 65535
+     - 1 to 65535
      - Section 10.1
    * - ACK bound, cycles
      - 64
@@ -768,8 +777,10 @@ case is a message that spans two flits.
 11.1 Access
 -----------
 
-Registers are 32 bits at word addresses. Every access completes in one access
-phase with ``pready_o`` high. ``pstrb_i`` selects the bytes written. A read or
+Registers are 32 bits at word addresses. ``pready_o`` is high in the first
+access phase of every transfer, so an access has no wait state. The one
+exception is a transfer whose setup phase fell in reset, which has one wait
+state (section 13). ``pstrb_i`` selects the bytes written. A read or
 write of an unmapped address, and a write to a read-only register, completes
 with ``pslverr_o`` set and changes nothing. Reserved bits read as 0 and ignore
 writes. A counter written in the cycle it increments takes the written value
@@ -804,24 +815,18 @@ The registers are listed below. Reset values are hexadecimal.
      - CTRL
      - RW
      - 00000102
-     - [1:0] TARGET_WIDTH (0 x2, 1 x4, 2 x8; a write of 3 is ignored),
-       [8] STANDBY_EN, [9] WAKE (write 1 to wake the link from standby and
-       restart the idle count; reads as 0)
+     - [1:0] TARGET_WIDTH (0 x2, 1 x4, 2 x8, and a write of 3 is ignored),
+       [8] STANDBY_EN, [9] WAKE (a write of 1 wakes the link from standby and
+       restarts the idle count, and the bit reads as 0)
    * - 0x008
      - STATUS
      - RO
-     - 
+     - 19000300
      - [2:0] LINK_STATE (section 8.1), [5:4] TX_WIDTH (the transmit width in
        force), [7:6] RX_WIDTH (the width of the last flit received),
        [15:8] LANE_EN, [23:16] LANE_READY, [24] EIDLE_REQ, [25] EIDLE_ACK,
-       [26] WIDTH_BUSY (set in the cycle after any write of a
-       ``CTRL.TARGET_WIDTH`` that differs from the width in force, and held
-       while that write waits, including in standby and before link-up,
-       while its negotiation is in progress and until the negotiated width
-       is in force; clear again when a narrower request from the peer
-       discards the write),
-       [27] REPLAY_EMPTY, [28] RXBUF_EMPTY. Widths are coded as
-       in CTRL.
+       [26] WIDTH_BUSY, [27] REPLAY_EMPTY, [28] RXBUF_EMPTY. Widths are coded
+       as in CTRL.
    * - 0x00C
      - IRQ_STATUS
      - W1C
@@ -883,13 +888,19 @@ The registers are listed below. Reset values are hexadecimal.
      - 00000000
      - Section 11.4
 
+``STATUS.WIDTH_BUSY`` is set from the cycle after a write of
+``CTRL.TARGET_WIDTH`` that differs from the width in force until that width is
+in force, and clears if a narrower request from the peer discards the write.
+It stays set while the write is held, in standby and before link-up as well,
+and while its negotiation is in progress.
+
 11.3 Interrupts
 ---------------
 
 A source sets its ``IRQ_STATUS`` bit on its event. ``irq_o`` is high while any
 bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. Writing 1 to a status bit
 clears it, and an event in the same cycle as the clearing write leaves the bit
-set.
+set. The sources are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1033,11 +1044,11 @@ Each error is handled as follows.
    * - Malformed transmit message
      - Dropped whole up to the next start mark, counted, interrupt
    * - First-message offset that disagrees with the parse
-     - Counted; the message in progress is ended by an abort beat and parsing
-       resumes at the offset
+     - Counted. The message in progress is ended by an abort beat, and parsing
+       resumes at the offset.
    * - Invalid valid pattern, or a pattern change inside a flit
      - Partial flit discarded, counted, interrupt
-   * - Fifth replay of one flit, or four unanswered credit requests
+   * - Four failed replays of one flit, or four unanswered credit requests
      - Retrain, counted, interrupt
    * - Init flit from a reset peer
      - Restart, counted, interrupt
@@ -1058,7 +1069,7 @@ address. Messages not yet acknowledged by the peer, and messages in the
 receive buffer, are lost.
 
 The peer, if up, sees an init flit with the seen bit clear and restarts
-(section 8.3): it ends a partly delivered message with an abort beat, discards
+(section 8.3). It ends a partly delivered message with an abort beat, discards
 its buffers and comes up again with this end. Every message it delivers after
 the restart was accepted by this end's transmit port after this end's reset,
 and nothing is delivered twice.
@@ -1102,7 +1113,7 @@ The outcomes below hold wherever two requests meet on one resource.
    * - A repeated width request that arrives after it was answered
      - Acknowledged again with its own tag, nothing else changes
    * - A width change or standby entry while a replay is outstanding
-     - The width change proceeds; standby waits for an empty replay buffer
+     - The width change proceeds. Standby waits for an empty replay buffer.
    * - An APB write to a counter in the cycle it increments
      - The counter takes the written value plus one
    * - A write of 1 to an ``IRQ_STATUS`` bit in the cycle its source fires
@@ -1110,7 +1121,7 @@ The outcomes below hold wherever two requests meet on one resource.
    * - Received retrain message during this end's own retrain
      - Ignored
    * - Peer-reset init flit during a retrain or width change
-     - Restart; the retrain or width change is abandoned
+     - Restart. The retrain or width change is abandoned.
 
 15 Internal interfaces
 ======================
@@ -1119,7 +1130,7 @@ The outcomes below hold wherever two requests meet on one resource.
 ----------------
 
 The units are wired in ``pyl_link`` and share the types of ``pyl_pkg``. Every
-stream between units is a valid and ready handshake: valid, once high, stays
+stream between units is a valid and ready handshake. Valid, once high, stays
 high with stable data until ready, and data may be unknown while valid is low.
 Counter events are high for exactly one cycle per event. Every unit except the
 power and width manager runs on its own gated clock, enabled by the unit's
@@ -1170,7 +1181,7 @@ direction of the data.
        accepted and written into payload and control headers
    * - ``pyl_tx_encoder``
      - ``pyl_lane_tx``
-     - Beats with CRC and check bytes; the header actually sent goes to the
+     - Beats with CRC and check bytes. The header actually sent goes to the
        link controller, the manager and the counters, no later than the cycle
        after beat 0 was accepted. The lane transmitter's ready comes from its
        own state. It takes beat 0 whatever the lanes and holds it until every
@@ -1220,9 +1231,9 @@ direction of the data.
        flit
    * - ``pyl_link_ctrl``
      - ``pyl_pwr_mgr``
-     - Received power messages; the manager holds a power message to send
+     - Received power messages. The manager holds a power message to send
        until the link controller reports, in the cycle after the encoder
-       reports the header, that a header carried it
+       reports the header, that a header carried it.
    * - ``pyl_pwr_mgr``
      - every unit
      - Link up, restart pulse, retrain replay pulse, transmit hold, transmit
@@ -1237,8 +1248,8 @@ direction of the data.
    * - ``pyl_regs``
      - ``pyl_pwr_mgr`` and units
      - Configuration (``cfg_t``), including a one-cycle pulse on every legal
-       write of the target width and on every write of 1 to ``CTRL.WAKE``;
-       status (``status_t``, registered in the manager) and counter events
+       write of the target width and on every write of 1 to ``CTRL.WAKE``.
+       Status (``status_t``, registered in the manager) and counter events
        (``events_t``) come back. The width busy bit of ``status_t`` covers a
        write of another width from the cycle after its pulse, and the register
        unit sets ``STATUS.WIDTH_BUSY`` itself in the pulse cycle.
