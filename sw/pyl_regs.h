@@ -52,7 +52,9 @@
 #define PYL_WIDTH_X4                1u
 #define PYL_WIDTH_X8                2u
 
-/* STATUS, WIDTH_BUSY set from the read after a new TARGET_WIDTH until it is in force */
+/* STATUS. WIDTH_BUSY is set from the cycle after a write of CTRL.TARGET_WIDTH that differs
+ * from the width in force until that width is in force, and clears if a narrower request
+ * from the peer discards the write. */
 #define PYL_STATUS_LINK_STATE_SHIFT   0u
 #define PYL_STATUS_LINK_STATE_MASK    0x00000007u
 #define PYL_STATUS_TX_WIDTH_SHIFT     4u
