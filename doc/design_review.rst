@@ -1,5 +1,5 @@
 .. =============================================================================
-.. design_review.rst : Faults found in the plan and their fixes
+.. design_review.rst : Faults found in the architecture and their fixes
 .. =============================================================================
 
 =============
@@ -9,14 +9,15 @@ Design Review
 1 Method
 ========
 
-The architecture plan was reviewed against the requirements before design
-work started, by reviewers with no part in the plan. They worked concrete cases
-through it (operations that meet on one state, full queues, errors and resets
-in mid-operation) and recomputed its budgets. A second review of the plan
+The Poissy-LL architecture was reviewed against the Poissy-LL requirements
+before design work started, by reviewers with no part in it. They worked
+concrete cases through it (operations that meet on one state, full queues,
+errors and resets in mid-operation) and recomputed its budgets. A second review
 followed later. Each fault that held is listed below with its fix and the test
-or run that covers it. The test names are those of ``dv/top/tests.txt``
-(prefix ``top/``), ``dv/peer/tests.txt`` (prefix ``peer/``) and the unit
-benches in ``dv/unit``. Section 3 says which of them pass today.
+or run that covers it. Section numbers are those of the Poissy-LL Interface
+Specification. The test names are those of ``dv/top/tests.txt`` (prefix
+``top/``), ``dv/peer/tests.txt`` (prefix ``peer/``) and the unit benches in
+``dv/unit`` (prefix ``unit/`` and the bench).
 
 2 Findings
 ==========
@@ -33,23 +34,24 @@ The findings are listed in the table below.
      - Fix
      - Covered by
    * - 1
-     - Init answers never stop: each up end answers the other's init flit, so
+     - Init answers never stop. Each up end answers the other's init flit, so
        init flits take 4 to 16% of the link forever and standby is never
        reached.
      - High
      - Init flits carry an up bit. An up end answers only init flits with
-       seen set and up clear (section 8.2 of the interface specification).
+       seen set and up clear (section 8.2).
      - ``top/no_init``, ``peer/link_up``, ``unit/pwr_mgr/pwr_bringup``
    * - 2
-     - Valid forced low between flits costs a cycle per flit: 80% of the
-       ceiling at x8.
+     - Valid forced low between flits costs a cycle per flit, which leaves 80%
+       of the ceiling at x8.
      - High
      - Flits go back to back with valid held high, and the receiver counts a
        flit's cycles from its first valid cycle (section 6).
      - ``unit/lane/lane_x8`` and the other lane runs, ``top/noisy_100k``
    * - 3
-     - Standby entered with received flits undelivered: a frozen receive port
-       duplicates or withdraws a beat, and the sender waits forever for credit.
+     - Standby is entered with received flits undelivered. A frozen receive
+       port duplicates or withdraws a beat, and the sender waits forever for
+       credit.
      - High
      - Standby also requires an empty receive buffer, nothing waiting at the
        receive port and an empty packer (section 8.5).
@@ -86,7 +88,8 @@ The findings are listed in the table below.
      - High
      - Init flits always go at x2 on lanes 0 and 1, and a reset or restart
        returns to x2 before the width is negotiated again.
-     - ``top/reset_a_x8``, ``top/reset_b_x8``, ``top/reset_a_x2``, ``top/reset_b_x2``
+     - ``top/reset_a_x8``, ``top/reset_b_x8``, ``top/reset_a_x2``,
+       ``top/reset_b_x2``
    * - 9
      - When only the direction carrying ACKs fails, the healthy sender retrains
        forever and the broken direction never does.
@@ -95,8 +98,8 @@ The findings are listed in the table below.
        own transmitter too (section 7.7).
      - ``top/retrain_stuck_data``, ``top/retrain_stuck_valid``
    * - 10
-     - The wake bound assumed the peer's parked receiver wakes at once; a slow
-       receiver loses the first flit.
+     - The wake bound assumed that the peer's parked receiver wakes at once. A
+       slow receiver loses the first flit.
      - Medium
      - The PHY's wake time is end to end (section 8.5).
      - ``top/wake_w20``, ``top/wake_w100``, ``top/wake_w400``
@@ -105,7 +108,8 @@ The findings are listed in the table below.
        flit waits a whole extra round trip.
      - Low
      - The NAK offset is 7 bits.
-     - ``peer/seq_wrap``, ``unit/rx_tracker/trk_window_full``
+     - ``unit/rx_tracker/trk_directed`` for the tracker only (see below the
+       table)
    * - 12
      - With "the narrower wins" the losing end kept repeating its request and
        the link could settle wide.
@@ -113,7 +117,7 @@ The findings are listed in the table below.
      - The end whose request lost drops it (section 8.4).
      - ``top/width_cross``, ``unit/pwr_mgr/pwr_crossing``
    * - 13
-     - A lost credit report is never repeated: with every flit acknowledged,
+     - A lost credit report is never repeated. With every flit acknowledged,
        no credit and the peer in standby, both ends wait forever.
      - High
      - A sender that waits for credit past the credit timeout sends
@@ -134,7 +138,7 @@ The findings are listed in the table below.
        the peer entered standby, and the flit is lost.
      - Medium
      - The PHY parks a receiver only while the peer's transmitter is in
-       electrical idle; the PHY model implements the rule (section 8.5).
+       electrical idle, and the PHY model implements the rule (section 8.5).
      - ``top/wake_w20``, ``top/wake_w100``, ``top/wake_w400``
    * - 16
      - The initiator of a widening sends its request before its own new lanes
@@ -152,10 +156,22 @@ The findings are listed in the table below.
        not count for the hold (section 10.1).
      - ``top/latency``
 
+Row 11 is covered in part. The directed part of ``unit/rx_tracker/trk_directed``
+fills the window across the sequence wrap and loses its first and last flit.
+Once the first flit is NAKed, with the ACK still just before it, the tracker
+presents the last flit of the window (ACK + 64) as its NAK, and the bench
+compares it with its model. The tracker gives the NAK as a sequence number,
+and no test builds or checks a header that carries offset 64. The 7-bit field
+is therefore not exercised at that value in the link controller, nor at the
+sender that decodes it. The peer runs NAK at offsets 1 and 3 only
+(``peer/seq_wrap``, ``peer/nak_wrap``, ``peer/ack_nak_header``), and
+``unit/rx_tracker/trk_window_full`` is random, with no check or cover point for
+offset 64.
+
 The model check of bring-up and width negotiation, and the design of the
 width negotiation, found the faults below in the first written specification.
-They changed the architecture's width negotiation and were checked by the same
-model.
+They changed the width negotiation of the Poissy-LL architecture, section 6
+(Link states and power), and the changed rules were checked by the same model.
 
 .. list-table::
    :header-rows: 1
@@ -168,7 +184,7 @@ model.
      - Covered by
    * - 18
      - A repeated width request still in flight after both ends settled is
-       taken as new: one end drops its own request and the ends settle at
+       taken as new. One end drops its own request, and the ends settle at
        different widths with nothing outstanding.
      - High
      - Requests carry a tag bit. A request with the tag last answered is
@@ -180,7 +196,7 @@ model.
      - A width write while a request is outstanding withdraws the request
        after the peer has already switched.
      - High
-     - One request per end; a write is held until the request completes.
+     - One request per end. A write is held until the request completes.
      - ``unit/pwr_mgr/pwr_width_replaced``, ``unit/pwr_mgr/pwr_held_discarded``
    * - 20
      - With the tag rule, a peer's request that follows one this end ignored
@@ -224,12 +240,14 @@ can be laid out and timed alone. The findings are listed in the table below.
        connection splits the cycle between driver (900 ps) and receiver
        (1,800 ps), with 300 ps for the wire.
      - ``make elab`` (no unit output with a combinational path from a unit
-       input), the crossings section of ``make synth``, ``make pnr``
+       input), the crossings section of ``make synth``, and ``make pnr``,
+       which does not yet pass for every unit (section 3)
    * - 23
      - Registered link-control fields go stale while the link controller's
-       clock is off: the tracker's ACK, NAK and credit are levels, so a credit
-       returned after a receive stall goes unreported past the ACK bound, and
-       a NAK that moved in flight can be marked sent for the wrong flit.
+       clock is off, because the tracker's ACK, NAK and credit are levels. A
+       credit returned after a receive stall goes unreported past the ACK
+       bound, and a NAK that moved in flight can be marked sent for the wrong
+       flit.
      - High
      - The tracker pulses ``lc_update_o`` after its ACK, NAK or credit moves,
        which wakes the link controller. The NAK-sent pulse carries the
@@ -241,9 +259,13 @@ can be laid out and timed alone. The findings are listed in the table below.
        offers the same transfer twice.
      - High
      - Every unit keeps ``busy_o`` high while it holds an output valid. The
-       top level asserts that a unit holding a valid is clocked.
-     - Assertions ``a_*_clocked`` of ``pyl_link`` in every top-level and peer
-       run
+       top level asserts that the packer, retry controller, encoder, tracker
+       and unpacker are clocked while they hold a valid that waits for a
+       ready. The link controller, lane transmitter, lane receiver, decoder
+       and register unit have no such assertion.
+     - ``a_packer_clocked``, ``a_retry_clocked``, ``a_encoder_clocked``,
+       ``a_tracker_clocked`` and ``a_unpacker_clocked`` of ``pyl_link`` in
+       every top-level and peer run
    * - 25
      - A ready computed from registered state leaves a one-cycle gap per flit,
        80% of the ceiling at x8.
@@ -274,8 +296,8 @@ can be laid out and timed alone. The findings are listed in the table below.
      - Medium
      - They cancel the entry, and a wake event after the request is kept until
        the acknowledge (section 8.5).
-     - ``unit/pwr_mgr/pwr_standby_race`` for a transmit beat at the expiry;
-       a ``CTRL.WAKE`` write in that window is not tested
+     - ``unit/pwr_mgr/pwr_standby_race`` for a transmit beat at the expiry.
+       A ``CTRL.WAKE`` write in that window is not tested.
    * - 29
      - The clock enables moved to the top level, but the testbench read them
        at the manager's old output, which would understate the figure.
@@ -290,16 +312,28 @@ can be laid out and timed alone. The findings are listed in the table below.
      - ``unit/regs/regs_wake`` checks bit 9, the position the header gives. No
        test compiles the header.
 
+The budget figures of the Poissy-LL architecture listed below were recomputed
+and held.
 
-These budget figures were recomputed and held: the NAK round trip (about 28
-flit times at x8), the credit and replay occupancy of a lost flit (52 to 55 flit
-times, within 64), the cost of a 32-entry credit pool (about 2% of goodput), the
-48-bit header and the width-change stall while traffic continues at the old
-width.
+- The NAK round trip (about 28 flit times at x8), the credit and replay
+  occupancy of a lost flit (52 to 55 flit times, within 64) and the cost of a
+  32-entry credit pool (about 2% of goodput), in section 5 (Ordering, flow
+  control and replay).
+- The 48-bit header, in section 3 (Flit format).
+- The width-change stall while traffic continues at the old width, in section
+  6 (Link states and power).
 
 3 Status
 ========
 
-Every covering test named above runs in ``make test`` and passes. The Murphi
-models run in ``make model``, outside CI. What remains open is in the
-known-issues list of the verification plan.
+The ``top/``, ``peer/`` and ``unit/`` runs named above belong to ``make test``,
+and the assertions of row 24 are checked in its top-level and peer runs.
+``make elab`` (row 22) runs in CI beside ``make test``. Both pass at this
+release.
+
+The other runs are outside CI. The crossings section of ``make synth`` (row 22)
+finds no path through a unit. ``make pnr`` (row 22) does not yet pass for
+every unit. The Murphi model ``model/init.m`` (row 18) passes in
+``make model``. Rows 11, 28 and 30 are covered only in part, as stated above.
+What remains open is in the Poissy-LL Verification Plan, section 6 (Known
+issues).
