@@ -83,21 +83,22 @@ The properties checked are listed below.
      - Check
    * - replay
      - Every payload delivered exactly once and in order
-     - The unpacker takes payload k only as the k-th; a flit taken as new must
-       be the payload its sequence number names in the window; a duplicate
-       must be an older payload; all delivered at quiescence
+     - The unpacker takes payload k only as the k-th. A flit taken as new must
+       be the payload that its sequence number names in the window, and a
+       duplicate must be an older payload. Everything is delivered at
+       quiescence.
    * - replay
      - No unacknowledged flit retired
-     - Invariant: flits retired by a sender never exceed the flits its peer
-       received in order
+     - Invariant that the flits retired by a sender never exceed the flits its
+       peer received in order
    * - replay
      - No payload flit without credit
-     - Invariant: new flits sent minus flits consumed never exceed 8, and an
-       arriving flit never finds its buffer entry held by another flit
+     - Invariant that new flits sent minus flits consumed never exceed 8, and
+       that an arriving flit never finds its buffer entry held by another flit
    * - replay
      - Every NAKed flit retransmitted
-     - Liveness (rumur): from every reachable state, a state with no
-       retransmission waiting and everything delivered can be reached
+     - Liveness property (rumur) that from every reachable state, a state with
+       no retransmission waiting and everything delivered can be reached
    * - replay
      - No deadlock
      - Deadlock check (stuck) with a self-loop only in the quiescent state, and
@@ -105,21 +106,22 @@ The properties checked are listed below.
    * - init
      - One session
      - A payload or control flit accepted by an end that is up comes from the
-       peer session it paired with; when both ends are up, each paired with
-       the other's current session
+       peer session it paired with. When both ends are up, each has paired
+       with the other's current session.
    * - init
      - Width agreement
      - When both ends are up with no request, no acknowledge due and nothing in
        flight, both transmit at one width
    * - init
      - Progress
-     - Liveness: from every reachable state, the link can come up in one
-       session and settle
+     - Liveness property that from every reachable state, the link can come
+       up in one session and settle
 
-Control flits never need credit in the replay model: the control-flit rule has
-no credit guard. The NAK bound is not checked in flit times, because the model
-has no time. It is checked as liveness, which holds only if retransmissions are
-never starved, and the RTL bound is left to simulation and formal checks.
+Control flits never need credit in the replay model, because the control-flit
+rule has no credit guard. The NAK bound is not checked in flit times, because
+the model has no time. It is checked as liveness, which holds only if
+retransmissions are never starved, and the RTL bound is left to simulation and
+formal checks.
 
 3 Size and results
 ==================
@@ -148,28 +150,29 @@ while other jobs loaded it (load average 13 to 20).
      - 2,176,789
      - 70 to 78 s
 
-Two runs of ``make model`` took 4 min 41 s and 5 min 5 s in all. About half of each run is the
-liveness pass. The replay model does not wrap a
-sequence number onto a flit still outstanding from 16 payloads earlier, since
-no start has more than 9 payloads. Two payloads in each direction from link-up,
-or a third channel slot, take the replay model past the time limit.
+Two runs of ``make model`` took 4 min 41 s and 5 min 5 s in all. About half of
+each run is the liveness pass. The replay model does not wrap a sequence number
+onto a flit still outstanding from 16 payloads earlier, since no start has more
+than 9 payloads. Two payloads in each direction from link-up, or a third
+channel slot, take the replay model past the time limit.
 
 4 What the models leave out
 ===========================
 
 The models leave out the items below, which are covered by simulation.
 
-- Time: cycle bounds, the ACK bound, the replay, NAK, credit, width and init
-  timers as values, and the 24-cycle latency.
-- Flit contents: slots, messages, the first-message offset, the abort bit, CRC
-  and FEC. A corrupted flit is a lost flit.
-- The replay count: the fifth retransmission that triggers a retrain is
+- Time, that is cycle bounds, the ACK bound, the replay, NAK, credit, width and
+  init timers as values, and the 24-cycle latency.
+- Flit contents (slots, messages, the first-message offset, the abort bit, CRC
+  and FEC). A corrupted flit is a lost flit.
+- The replay count. The retrain after four failed replays of one flit is
   replaced by a retrain at any time. The ``RETRAIN`` message and electrical
   idle are not modelled, and a retrain only replays every outstanding flit.
 - The four unanswered ``CREDIT_REQ`` that trigger a retrain.
-- In the init model: retrain, standby and wake, lane enables and PHY ready, and
-  sequence and credit state. Replay and bring-up are checked separately.
-- Channels hold at most two flits each way, not the 17 flits of the round trip.
+- Retrain, standby and wake, lane enables and PHY ready, and sequence and
+  credit state, in the init model. Replay and bring-up are checked separately.
+- Channels longer than two flits each way. The 200 ns round trip of the
+  Poissy-LL requirements holds 17 flits at x8.
 
 5 Rules the models require
 ==========================
@@ -224,59 +227,69 @@ showed to be necessary. They are written as specification rules.
 ====================================
 
 Each counterexample the models found is listed below as a directed test,
-written for the 10-bit design. The replay counterexamples were found by
-checking the model with one rule of section 5 removed, the width
-counterexamples with the width rules of the Poissy-LL Interface Specification
-(section 8.4) as first written, and the old-session case with the quiet time
-removed.
+written for the 10-bit design, with the run that carries it. The replay
+counterexamples were found by checking the model with one rule of section 5
+removed, the width counterexamples with the width rules of the Poissy-LL
+Interface Specification (section 8.4) as first written, and the old-session
+case with the quiet time removed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 46 40
+   :widths: 14 20 34 32
 
    * - Test
+     - Run
      - Stimulus
      - Expected
    * - Full buffer ACK
+     - ``peer/full_buffer_ack``
      - The peer sends payload flits 0 to 63 with the receive port stalled
        (``TREADY`` low), so all 64 wait for the unpacker
      - Every header of this end carries ACK 63. No ``ACK_BAD`` at the peer.
        After ``TREADY`` rises, 64 credits return and flit 64 is accepted
    * - Duplicate re-reports ACK
+     - ``peer/duplicate``
      - Send flits 0 to 3, all received. Drop every flit from the receiver
        until the sender's replay timeout expires
      - The sender retransmits flit 0. The receiver counts ``DUP`` and sends a
        header with ACK 3 within the ACK bound. The replay buffer empties
    * - Lost credit report
+     - ``peer/credit_req``
      - Fill the peer's credit pool (64 flits), let all be acknowledged, then
        drop the headers that return the credits while the sender has flit 64
        waiting
      - After the credit timeout the sender sends ``CREDIT_REQ``. The peer
        answers with a control flit carrying credit count 64, and flit 64 goes
    * - ACK cancels retransmission
+     - ``peer/ack_cancels_replay``
      - Flits 0 to 5 outstanding. Let the replay timeout queue flit 0, and
        deliver a header with ACK 5 before the retransmission starts
      - Flits 0 to 5 retire. No retransmission of flit 0 starts afterwards
    * - NAK across the wrap
+     - ``peer/nak_wrap``
      - Flits 1018 to 1023 and 0 and 1 outstanding (window full across the
        wrap). Drop flit 0
      - The receiver sends ACK 1023 with NAK offset 1. The sender retires 1018
        to 1023 and retransmits flit 0 only
    * - Control sequence field
+     - ``peer/ctrl_seq``
      - One end sends no payload, the other sends flits 0 to 2
      - Control flits of the first end carry sequence 1023, those of the second
        sequence 2 after its last flit. Neither end sends a NAK
    * - Replaced width request
+     - ``unit/pwr_mgr/pwr_width_replaced``
      - Link up at x2. End A requests x4, and ``CTRL.TARGET_WIDTH`` of A is
        written to x2 before ``ACK_X4`` arrives
      - A keeps x4 outstanding, switches on ``ACK_X4``, then requests x2. Both
        transmitters end at x2
    * - Late repeated width request
+     - ``unit/pwr_mgr/pwr_width_late_repeat``
      - Both at x8. B requests x2 and repeats it after the width timeout, the
        repeat still in flight when A, now at x2, requests x4
      - A acknowledges the repeat again without dropping its own request. B
        answers ``ACK_X4``. Both transmitters end at x4
    * - Old-session init answer
+     - ``peer/old_session_init``
      - A sends an init flit with seen set and up clear, then is reset. B
        answers it while A is in QUIET
      - A ignores the answer during its quiet time. B sees A's init flits with
@@ -288,3 +301,12 @@ Without rule 12, the late repeated width request leaves A at x2 and B at x4 with
 nothing outstanding. The repeat reaches A while A's x4 request is outstanding,
 so A drops it as the wider request and acknowledges x2, while B acknowledges
 A's x4 request and switches to x4.
+
+Two runs reach their case by a shorter route than the stimulus above. In
+``peer/duplicate`` the peer sends a duplicate of one of its flits at once
+instead of after a replay timeout, and the run checks that this end counts
+``DUP`` and reports its ACK again within the default ACK bound plus 16 cycles.
+In ``peer/credit_req`` the peer withholds the credit it returns until this end
+has sent 64 flits, then drops its own next control flit, which carries the
+returned credit. The run checks that this end sends ``CREDIT_REQ`` and that
+every flit is then delivered without a retrain.
