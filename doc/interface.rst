@@ -218,7 +218,8 @@ stable until ``TREADY``.
 4.1 Bytes
 ---------
 
-Each flit is 256 bytes, numbered 0 to 255 in transmission order.
+Each flit is 256 bytes, numbered 0 to 255 in transmission order, and laid out
+as below.
 
 .. list-table::
    :header-rows: 1
