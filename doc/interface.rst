@@ -893,7 +893,10 @@ The registers are listed below. Reset values are hexadecimal.
 ``CTRL.TARGET_WIDTH`` that differs from the width in force until that width is
 in force, and clears if a narrower request from the peer discards the write.
 It stays set while the write is held, in standby and before link-up as well,
-and while its negotiation is in progress.
+and while its negotiation is in progress. It is also set while this end
+answers a width request of the peer, and a write of the width in force made
+during such a negotiation sets it too, because that write waits for the
+negotiation to end.
 
 11.3 Interrupts
 ---------------
