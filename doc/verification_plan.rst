@@ -85,7 +85,7 @@ The benches are listed in the table below.
 3 Target measurements
 =====================
 
-The requirements' figures are measured by the runs below, all in ``make
+The figures of the Poissy-LL requirements are measured by the runs below, all in ``make
 test``. The values measured are in the README.
 
 .. list-table::
@@ -349,7 +349,8 @@ Each open issue is listed below with its reason. The list is kept equal to
        (29%) and the decoder (25%) are the largest shares.
    * - Transmit latency segment
      - From the last slot to beat 0 at the PHY takes 6 cycles against the
-       plan's 5. The total of 19 cycles meets the 24-cycle target.
+       five cycles budgeted for it in the Poissy-LL architecture, section 4 (Data
+       path and latency). The total of 19 cycles meets the 24-cycle target.
    * - Gate-level run
      - ``make gatesim`` runs one test on the Yosys netlist of ``make synth``
        with zero delays, before placement and buffering. The encoder's running

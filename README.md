@@ -28,36 +28,42 @@ pnr` (see Known issues).
 
 ## Features
 
-Each feature below has passing tests in `make test`.
+Each feature below has passing tests in `make test`, except where a line says
+otherwise.
 
 - 512-bit AXI4-Stream slot streams in and out, messages of 1 to 16 slots,
   malformed messages dropped whole, receive backpressure, abort beat on restart
 - 256-byte flits with CRC-32 and three interleaved Reed-Solomon codewords,
   one symbol corrected per codeword, miscorrections rejected by the CRC
 - Selective replay from a 64-flit replay buffer: cumulative ACK, NAK, replay
-  timeout, retrain after the fifth replay of a flit
+  timeout, retrain after four failed replays of one flit
+- ACK, NAK and credit reports carried in the header of every flit, with a
+  standalone control flit only when no payload flit is due within the ACK bound
+- First-message offset in every flit header, so the receiver resumes parsing
+  after a discarded flit
 - 64-entry receive buffer with in-order delivery, duplicate drop and the next
   in-order flit handed from the decoder to the unpacker without the RAM
 - Credits with a running count and a credit request that recovers a lost report
 - Init handshake with seen and up bits, quiet time after reset, peer reset
 - Width negotiation between x8, x4 and x2 under traffic
-- Standby after a programmable idle count. The link wakes on a transmit beat,
-  receive activity or a write of `CTRL.WAKE`, so register polling leaves it
-  parked
+- Standby after a programmable idle count, entered only with the replay buffer
+  and the receive buffer empty. The link wakes on a transmit beat, receive
+  activity or a write of `CTRL.WAKE`, so register polling leaves it parked
 - Per-unit clock gating, APB4 registers with counters and a level interrupt,
   C header in `sw/pyl_regs.h`
-- Every unit output is driven from the unit's own registers, so each unit can
-  be laid out and timed alone
+- Every unit output is driven from the unit's own registers, which `make elab`
+  checks, so each unit is timed alone against its share of the cycle
 
 The receive buffer and credit pool hold 64 flits, twice the 32-flit reorder
-buffer of the requirements. A 32-entry buffer covers the NAK round trip, but a
-lost flit's credit returns only 52 to 55 flit times after it was first sent, so
-a 32-entry pool would stall the sender about 20 flit times per lost flit,
-about 2% of goodput at the noisy-link error rates. The cost is eight more
-register-file macros (section 7.3 of the interface specification).
+buffer asked for in the Poissy-LL requirements (Rx sequence tracker). A
+32-entry buffer covers the NAK round trip, but a lost flit's credit returns
+only 52 to 55 flit times after it was first sent, so a 32-entry pool would
+stall the sender about 20 flit times per lost flit, about 2% of goodput at the
+noisy-link error rates. The cost is eight more register-file macros (section
+7.3 of the interface specification).
 
 The specification is `doc/interface.rst`. `doc/design_review.rst` holds the
-faults found in the plan and in later changes with the tests that cover them,
+faults found in the Poissy-LL architecture and in later changes with the tests that cover them,
 `doc/model_check.rst` the Murphi models, and `doc/verification_plan.rst` the
 benches, the corner cases and the known issues.
 
