@@ -10,7 +10,7 @@ TOP         := pyl_link
 FILELIST    := rtl/pyl_link.f
 MACRO_MODELS := syn/models/pyl_asap7_macros.f
 
-.PHONY: all lint lint-verilator lint-slang test vectors elab model mutants clean
+.PHONY: all lint lint-verilator lint-slang test vectors regs-header elab model mutants clean
 
 all: lint test elab
 
@@ -34,7 +34,13 @@ lint-slang:
 vectors:
 	$(PYTHON) dv/scripts/gen_vectors.py
 
-test: vectors
+# Register header against the specification's map, built with the C compiler
+regs-header:
+	mkdir -p $(BUILD)/sw
+	$(CC) -std=c99 -Wall -Wextra -Werror -Isw -o $(BUILD)/sw/pyl_regs_check dv/sw/pyl_regs_check.c
+	$(BUILD)/sw/pyl_regs_check sw/pyl_regs.h
+
+test: vectors regs-header
 	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD)/test $(BENCHES)
 
 test-nightly: vectors

@@ -69,6 +69,12 @@ The benches are listed in the table below.
      - The ASAP7 macro tiling of both RAM wrappers against a reference array
    * - ``dv/unit/fec_model``
      - The testbench's own CRC and Reed-Solomon model against every vector
+   * - ``dv/sw``
+     - ``sw/pyl_regs.h`` compiled with ``cc -std=c99 -Wall -Wextra -Werror``
+       by ``make test`` before any bench. Every offset, field position and
+       width, code and reset value is compared with a table transcribed from
+       the register map of the specification, and any other ``PYL_`` macro
+       in the header fails the check, as does a missing compiler.
    * - ``dv/peer``
      - One instance against the flit-level reference peer: link-up, NAK,
        replay timeout, retrain, duplicates, window, sequence wrap, tail loss,
@@ -352,9 +358,6 @@ Each open issue is listed below with its reason. The list is kept equal to
      - A ``CTRL.WAKE`` write between the expiry of the idle count and the
        electrical-idle request is specified but not tested. A transmit beat in
        that window is tested (``unit/pwr_mgr/pwr_standby_race``).
-   * - Register header
-     - ``sw/pyl_regs.h`` is not compiled by any test. The unit bench checks the
-       bit positions it gives.
    * - Murphi models
      - They leave out time, flit contents and the replay count, and the
        replay model runs near its five-minute limit on a loaded host.

@@ -64,15 +64,16 @@ benches, the corner cases and the known issues.
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-Yices and Bitwuzla, and Python 3 with the `reedsolo` package. The test command
-is:
+Yices and Bitwuzla, a C compiler (`cc`) and Python 3 with the `reedsolo`
+package. The test command is:
 
 ```
 make lint elab test coverage formal mutants
 ```
 
-`make test` writes the FEC and CRC vector files with `dv/scripts/gen_vectors.py`
-and runs every bench in `dv/`. `make elab` also fails on any unit output with a
+`make test` writes the FEC and CRC vector files with `dv/scripts/gen_vectors.py`,
+compiles `sw/pyl_regs.h` against the specification's register map and runs
+every bench in `dv/`. `make elab` also fails on any unit output with a
 combinational path from a unit input. `make coverage` runs the same tests with
 coverage, `make formal` runs the SymbiYosys proofs and `make mutants` the
 mutant table. Outside CI, `make model` runs the Murphi models (rumur),
