@@ -86,7 +86,9 @@ The benches are listed in the table below.
        times, parking rule): traffic at every width, FEC correction,
        backpressure, malformed messages, latency, reset of each end, register
        access, the four use cases, width changes, retrain, errors in
-       retransmissions, standby and wake, standby under register polling
+       retransmissions, standby and wake, standby under register polling,
+       register access between the idle count expiry and the
+       electrical-idle request
 
 3 Target measurements
 =====================
@@ -111,11 +113,11 @@ test``. The values measured are in the README.
    * - Use case 2, standby entry
      - idle count plus 32 cycles
      - ``top/idle_power``, ``top/idle_parked``, ``top/standby_poll``,
-       ``top/standby_replay``
+       ``top/standby_replay``, ``top/standby_wake_race``
    * - Use case 2, first message after wake
      - 64 cycles plus the PHY wake time
      - ``top/idle_power``, ``top/wake_w20``, ``top/wake_w100``,
-       ``top/wake_w400``, ``top/standby_poll``
+       ``top/wake_w400``, ``top/standby_poll``, ``top/standby_wake_race``
    * - Use case 3, stall per width change
      - at most 128 cycles
      - ``top/width_change``, ``top/width_change_replay``
@@ -130,6 +132,32 @@ parked, with ``STATUS`` reading STANDBY, no counter moving and no flit sent. A
 write of 1 to ``CTRL.WAKE`` must wake a parked end without waking its peer, and
 a ``CTRL.TARGET_WIDTH`` write in standby must leave the end parked and take
 effect after the next wake.
+
+``top/standby_wake_race`` places register accesses between the expiry of the
+idle count and the electrical-idle request, from the ports alone. End A is
+woken from standby by ``CTRL.WAKE``, the idle condition is taken to start after
+the last cycle of the electrical-idle acknowledge, and its length is the
+``IDLE_COUNT`` value read back. Two undisturbed entries give the request cycle,
+and they must agree. One access is then placed on every cycle from two cycles
+before the expiry to two cycles after the request, each after a new wake: a
+write of 1 to ``CTRL.WAKE``, the same write followed by a 4-slot message, a
+write of ``CTRL`` with ``WAKE`` clear, and a read of ``CTRL``. The checks are
+listed below.
+
+- A wake write before the request cancels the entry, so the next request comes
+  from the idle count to the idle count plus 32 cycles after the write.
+- A wake write after the request leaves the request up until the acknowledge
+  and releases it within 2 cycles of it. The end parks again within the idle
+  count plus 32 cycles after the acknowledge drops.
+- A request in the cycle after the wake write may take either outcome.
+- The write of 0 and the read neither delay the request nor wake the end.
+- The message reaches the peer within 64 cycles plus the PHY wake time, and
+  the six messages each way that follow are checked by the scoreboard.
+- No electrical-idle request of either end is withdrawn before its
+  acknowledge.
+
+``top/standby_wake_race_i40`` repeats the run with an idle count of 40 and a
+PHY wake time of 100 cycles.
 
 4 Corner cases
 ==============
@@ -200,6 +228,12 @@ reference peer, the scoreboard or the channel model.
        plus 32 cycles while it waits, yet neither requests electrical idle
        before it is delivered. Both park afterwards within the idle count plus
        32 cycles, and nothing is lost or duplicated.
+   * - A wake write during standby entry
+     - ``top/standby_wake_race``, ``top/standby_wake_race_i40``
+     - A write of 1 to ``CTRL.WAKE`` on every cycle around the window between
+       the idle count expiry and the electrical-idle request cancels the
+       entry or wakes the end after it, and a write of 0 or a read changes
+       nothing (section 3)
    * - Two symbol errors in one interleave that the FEC miscorrects and the CRC
        must reject
      - ``peer/miscorrect``
@@ -308,7 +342,7 @@ waived in ``dv/mutants_waived.txt`` with its reason.
 ==============
 
 Each open issue is listed below with its reason. The list is kept equal to
-``dv/known_failures.txt`` (empty in this release) and the measured shortfalls.
+``dv/known_failures.txt`` and the measured shortfalls.
 
 .. list-table::
    :header-rows: 1
@@ -355,9 +389,13 @@ Each open issue is listed below with its reason. The list is kept equal to
        with zero delays, before placement and buffering. The encoder's running
        CRC and check sums are reset so that the run from X stays known.
    * - Wake write during standby entry
-     - A ``CTRL.WAKE`` write between the expiry of the idle count and the
-       electrical-idle request is specified but not tested. A transmit beat in
-       that window is tested (``unit/pwr_mgr/pwr_standby_race``).
+     - ``top/standby_wake_race`` and ``top/standby_wake_race_i40`` fail. The
+       request comes 4 cycles after the idle count expires, and a write of 1
+       to ``CTRL.WAKE`` whose access phase is 3 cycles before the request is
+       lost: the entry completes and the end stays parked. A wake write on
+       any other cycle of the window cancels the entry or wakes the end as
+       specified, and a message sent right after the lost write still wakes
+       the end and is delivered in time.
    * - Murphi models
      - They leave out time, flit contents and the replay count, and the
        replay model runs near its five-minute limit on a loaded host.

@@ -62,12 +62,12 @@ module tb_top;
   localparam int unsigned IRQ_MALFORMED = 3;
 
   // Each test line names a kind by its prefix
-  localparam int unsigned KIND_COUNT = 21;
+  localparam int unsigned KIND_COUNT = 22;
   localparam string KINDS[KIND_COUNT] = '{
     "traffic", "fec_correct", "backpressure", "malformed", "latency", "latency_load", "reset",
     "apb_regs", "no_init", "noisy", "idle_power", "width_change", "width_cross", "retrain",
     "standby_stall", "idle_parked", "wake", "fec_exact", "standby_poll", "standby_replay",
-    "replay_error"
+    "replay_error", "standby_wake_race"
   };
 
   // ===========================================================================
@@ -804,10 +804,11 @@ module tb_top;
     wait (setup_done);
     mine = 1'b1;
     case (kind)
-      "standby_poll":   test_standby_poll();
-      "standby_replay": test_standby_replay();
-      "replay_error":   test_replay_error();
-      default:          mine = 1'b0;
+      "standby_poll":      test_standby_poll();
+      "standby_replay":    test_standby_replay();
+      "replay_error":      test_replay_error();
+      "standby_wake_race": test_standby_wake_race();
+      default:             mine = 1'b0;
     endcase
     if (mine) test_done = 1'b1;
   end

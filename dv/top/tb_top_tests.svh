@@ -1106,3 +1106,321 @@ task automatic test_replay_error();
     end
   end
 endtask
+
+// =============================================================================
+// Register access between the idle count expiry and the electrical-idle request
+// =============================================================================
+typedef enum int unsigned {
+  RACE_WAKE,
+  RACE_WAKE_MESSAGE,
+  RACE_WRITE_ZERO,
+  RACE_READ
+} race_kind_e;
+
+// Offsets around the window, and the release bound taken for "at once"
+localparam int unsigned RACE_KINDS       = 4;
+localparam int unsigned RACE_BEFORE      = 2;
+localparam int unsigned RACE_AFTER       = 2;
+localparam int unsigned RACE_RELEASE_MAX = 2;
+localparam int unsigned RACE_MESSAGE_LEN = 4;
+localparam int unsigned RACE_TRAFFIC     = 6;
+
+// End A seen at each edge, in the same way as the monitors of tb_top
+longint unsigned race_access_at;
+longint unsigned race_req_rise_at;
+longint unsigned race_req_fall_at;
+longint unsigned race_ack_rise_at;
+longint unsigned race_ack_fall_at;
+longint unsigned race_rx_at;
+logic            race_req_q;
+logic            race_ack_q;
+
+// Requests withdrawn before the acknowledge, both ends
+longint unsigned race_withdrawn[2];
+logic            race_pending_q[2];
+
+initial begin
+  race_access_at   = 0;
+  race_req_rise_at = 0;
+  race_req_fall_at = 0;
+  race_ack_rise_at = 0;
+  race_ack_fall_at = 0;
+  race_rx_at       = 0;
+  race_req_q       = 1'b1;
+  race_ack_q       = 1'b1;
+  for (int e = 0; e < 2; e++) begin
+    race_withdrawn[e] = 0;
+    race_pending_q[e] = 1'b0;
+  end
+end
+
+always @(posedge clk) begin
+  if (psel[END_A] && penable[END_A] && pready[END_A]) race_access_at = cycle;
+  if (eidle_req[END_A] && !race_req_q) race_req_rise_at = cycle;
+  if (!eidle_req[END_A] && race_req_q) race_req_fall_at = cycle;
+  if (eidle_ack[END_A] && !race_ack_q) race_ack_rise_at = cycle;
+  if (!eidle_ack[END_A] && race_ack_q) race_ack_fall_at = cycle;
+  if (rx_valid[END_A] != '0) race_rx_at = cycle;
+  race_req_q = eidle_req[END_A];
+  race_ack_q = eidle_ack[END_A];
+
+  // A request stays up until the PHY acknowledges it
+  for (int e = 0; e < 2; e++) begin
+    if (!rst_n[e]) race_pending_q[e] = 1'b0;
+    else if (eidle_req[e] && !eidle_ack[e]) race_pending_q[e] = 1'b1;
+    else if (eidle_ack[e]) race_pending_q[e] = 1'b0;
+    else if (race_pending_q[e]) begin
+      race_withdrawn[e]++;
+      race_pending_q[e] = 1'b0;
+      if (race_withdrawn[e] <= 3) begin
+        $display("INFO cycle %0d: end %s withdrew its electrical-idle request before the acknowledge",
+                 cycle, end_name(e));
+      end
+    end
+  end
+end
+
+function automatic string race_kind_name(race_kind_e race_kind);
+  case (race_kind)
+    RACE_WAKE:         return "WAKE write";
+    RACE_WAKE_MESSAGE: return "WAKE write and message";
+    RACE_WRITE_ZERO:   return "write of 0 to WAKE";
+    default:           return "CTRL read";
+  endcase
+endfunction
+
+// Waits for a monitor time stamp to pass a given cycle
+task automatic race_wait_after(ref longint unsigned stamp, input longint unsigned after,
+                               input longint unsigned limit, input string what);
+  longint unsigned start;
+  start = cycle;
+  while (stamp <= after) begin
+    @(posedge clk);
+    if (cycle - start > limit) begin
+      fail($sformatf("end A: %s not seen within %0d cycles", what, limit));
+      return;
+    end
+  end
+endtask
+
+// Wakes a parked end A with CTRL.WAKE and returns once the PHY has dropped the
+// acknowledge, with the last cycle the acknowledge was high and the APB lead
+task automatic race_arm(input logic [31:0] ctrl, output longint unsigned quiet_from,
+                        output longint unsigned lead);
+  longint unsigned called;
+  wait_parked(param_idle * 4 + 5000);
+  wait_cycles(8);
+  called = cycle;
+  apb_write(END_A, REG_CTRL, ctrl | (32'h1 << CTRL_WAKE_BIT));
+  lead = race_access_at - called;
+  race_wait_after(race_ack_fall_at, called, 4 * param_wake + 400, "acknowledge drop after the wake");
+  quiet_from = race_ack_fall_at - 1;
+endtask
+
+// One register access placed on end A at cycle `at`, as seen by the monitor
+task automatic race_access(input race_kind_e race_kind, input logic [31:0] ctrl,
+                           input longint unsigned at, input longint unsigned lead);
+  logic [31:0] value;
+  if (cycle + lead > at) begin
+    fail($sformatf("end A: access for cycle %0d cannot be placed from cycle %0d", at, cycle));
+    return;
+  end
+  while (cycle + lead < at) @(posedge clk);
+  case (race_kind)
+    RACE_WAKE, RACE_WAKE_MESSAGE: apb_write(END_A, REG_CTRL, ctrl | (32'h1 << CTRL_WAKE_BIT));
+    RACE_WRITE_ZERO:              apb_write(END_A, REG_CTRL, ctrl);
+    default: begin
+      apb_read(END_A, REG_CTRL, value);
+      if (value != ctrl) fail($sformatf("end A: CTRL reads %08h, expected %08h", value, ctrl));
+    end
+  endcase
+  if (race_access_at != at) begin
+    fail($sformatf("end A: access seen at cycle %0d, placed for cycle %0d", race_access_at, at));
+  end
+endtask
+
+task automatic test_standby_wake_race();
+  logic [31:0]     value;
+  logic [31:0]     ctrl_x8;
+  int unsigned     idle;
+  longint unsigned quiet_from;
+  longint unsigned lead;
+  longint unsigned entry[2];
+  longint unsigned window;
+  longint unsigned request;
+  longint unsigned at;
+  longint unsigned latency;
+  longint unsigned worst_wake;
+  longint unsigned worst_release;
+  longint unsigned flits_before;
+  longint unsigned cancelled;
+  longint unsigned completed;
+  int              first;
+  int              last;
+  u_watchdog.set_limit(2000000);
+  bring_up(8, 1'b1);
+  if (param_idle != DEF_IDLE_COUNT) begin
+    apb_write(END_A, REG_IDLE_COUNT, param_idle);
+    apb_write(END_B, REG_IDLE_COUNT, param_idle);
+  end
+  apb_read(END_A, REG_IDLE_COUNT, value);
+  idle    = (value[15:0] == 0) ? 1 : int'(value[15:0]);
+  ctrl_x8 = 32'(WIDTH_X8) | (32'h1 << CTRL_STANDBY_BIT);
+  start_traffic(50, 50);
+  wait_drained(20000);
+  standby_on = 1'b1;
+
+  // Undisturbed entry after a wake, twice, to find the request cycle
+  for (int c = 0; c < 2; c++) begin
+    race_arm(ctrl_x8, quiet_from, lead);
+    race_wait_after(race_req_rise_at, quiet_from, idle + 200, "electrical-idle request");
+    entry[c] = race_req_rise_at - quiet_from;
+  end
+  $display("INFO idle count %0d, APB lead %0d, request %0d and %0d cycles after the acknowledge dropped",
+           idle, lead, entry[0], entry[1]);
+  if (entry[0] != entry[1]) fail("end A: standby entry time differs between two identical wakes");
+  if (entry[0] < idle) fail($sformatf("end A: electrical idle requested %0d cycles into an idle count of %0d",
+                                      entry[0], idle));
+  if (entry[0] > idle + 32) fail($sformatf("end A: electrical idle requested %0d cycles after the idle condition",
+                                           entry[0]));
+  window = (entry[0] > idle) ? entry[0] - idle : 0;
+  measure("standby_race_window", real'(window), "target report, <=32");
+  if (failure != "") return;
+
+  // Every offset from before the expiry to after the request
+  first         = -int'(RACE_BEFORE);
+  last          = int'(window) + int'(RACE_AFTER);
+  worst_wake    = 0;
+  worst_release = 0;
+  cancelled     = 0;
+  completed     = 0;
+  for (int offset = first; offset <= last; offset++) begin
+    for (int k = 0; k < RACE_KINDS; k++) begin
+      race_kind_e      race_kind;
+      bit              requested;
+      string           outcome;
+      longint unsigned first_request;
+      race_kind = race_kind_e'(k);
+      race_arm(ctrl_x8, quiet_from, lead);
+      request      = quiet_from + entry[0];
+      at           = longint'(quiet_from) + longint'(idle) + longint'(offset);
+      flits_before = u_chan.flits[AB];
+      race_access(race_kind, ctrl_x8, at, lead);
+
+      // First message after the wake, then traffic both ways
+      if (race_kind == RACE_WAKE_MESSAGE) begin
+        measure_wake(AB, RACE_MESSAGE_LEN, latency);
+        if (latency > worst_wake) worst_wake = latency;
+        if (latency > 64 + param_wake) begin
+          fail($sformatf("first message after a WAKE write at offset %0d took %0d cycles",
+                         offset, latency));
+        end
+        start_traffic(RACE_TRAFFIC, RACE_TRAFFIC);
+        wait_drained(20000);
+        $display("INFO offset %0d, %s at cycle %0d: delivered %0d cycles after the send", offset,
+                 race_kind_name(race_kind), at, latency);
+        continue;
+      end
+
+      // A request seen in the cycle after the access may go either way
+      wait_cycles(4);
+      requested     = race_req_rise_at > quiet_from && race_req_rise_at <= at + 1;
+      first_request = requested ? race_req_rise_at : 0;
+      if (race_kind != RACE_WAKE) begin
+        // Neither the write of 0 nor the read delays the entry or wakes the end
+        race_wait_after(race_req_rise_at, quiet_from, idle + 200, "electrical-idle request");
+        if (race_req_rise_at > request) begin
+          fail($sformatf("end A: %s at offset %0d delayed the request from cycle %0d to %0d",
+                         race_kind_name(race_kind), offset, request, race_req_rise_at));
+        end
+        race_wait_after(race_ack_rise_at, race_req_rise_at - 1, 200, "acknowledge");
+        wait_cycles(2 * idle);
+        outcome = "entry kept";
+        if (race_req_fall_at > race_req_rise_at) begin
+          fail($sformatf("end A: %s at offset %0d woke the end at cycle %0d",
+                         race_kind_name(race_kind), offset, race_req_fall_at));
+        end
+      end else if (requested) begin
+        // Request already out: kept until the acknowledge, then woken at once
+        completed++;
+        outcome = "completed and woken";
+        race_wait_after(race_req_fall_at, race_req_rise_at, 200, "release after the acknowledge");
+        if (race_ack_rise_at < race_req_rise_at || race_ack_rise_at >= race_req_fall_at) begin
+          fail($sformatf("end A: WAKE write at offset %0d, request at %0d released at %0d before the acknowledge",
+                         offset, race_req_rise_at, race_req_fall_at));
+        end else begin
+          if (race_req_fall_at - race_ack_rise_at > worst_release) begin
+            worst_release = race_req_fall_at - race_ack_rise_at;
+          end
+          if (race_req_fall_at - race_ack_rise_at > RACE_RELEASE_MAX) begin
+            fail($sformatf("end A: WAKE write at offset %0d released %0d cycles after the acknowledge",
+                           offset, race_req_fall_at - race_ack_rise_at));
+          end
+        end
+        race_wait_after(race_ack_fall_at, race_req_fall_at, 4 * param_wake + 400,
+                        "acknowledge drop after the wake");
+        race_wait_after(race_req_rise_at, race_ack_fall_at, idle + 200, "second electrical-idle request");
+        if (race_req_rise_at - (race_ack_fall_at - 1) > idle + 32) begin
+          fail($sformatf("end A: after the wake at offset %0d, request %0d cycles after the acknowledge dropped",
+                         offset, race_req_rise_at - (race_ack_fall_at - 1)));
+        end
+      end else begin
+        // Entry cancelled: the count restarts from the write
+        race_wait_after(race_req_rise_at, quiet_from, idle + 200, "electrical-idle request after the cancel");
+        if (race_req_rise_at < at + idle) begin
+          race_wait_after(race_ack_rise_at, race_req_rise_at - 1, 200, "acknowledge");
+          for (int c = 0; c < 2 * idle && race_req_fall_at <= race_ack_rise_at; c++) begin
+            @(posedge clk);
+          end
+          if (race_req_fall_at > race_ack_rise_at) begin
+            outcome = $sformatf("not cancelled, released %0d cycles after the acknowledge",
+                                race_req_fall_at - race_ack_rise_at);
+          end else begin
+            outcome = $sformatf("not cancelled, end still parked %0d cycles after the acknowledge",
+                                2 * idle);
+          end
+          fail($sformatf("end A: WAKE write at offset %0d (cycle %0d), request at %0d before the idle count ran again (%s)",
+                         offset, at, race_req_rise_at, outcome));
+        end else begin
+          cancelled++;
+          outcome = "cancelled";
+          if (race_req_rise_at > at + idle + 32) begin
+            fail($sformatf("end A: WAKE write at offset %0d (cycle %0d), request at %0d, more than the idle count plus 32 later",
+                           offset, at, race_req_rise_at));
+          end
+        end
+      end
+      if (race_rx_at > quiet_from) begin
+        fail($sformatf("end A: a flit arrived during the %s at offset %0d", race_kind_name(race_kind),
+                       offset));
+      end
+      if (u_chan.flits[AB] != flits_before) begin
+        fail($sformatf("end A: %0d flits sent after the %s at offset %0d with nothing to send",
+                       u_chan.flits[AB] - flits_before, race_kind_name(race_kind), offset));
+      end
+      $display("INFO offset %0d, %s at cycle %0d: request at %0d (undisturbed %0d), %s", offset,
+               race_kind_name(race_kind), at, first_request != 0 ? first_request : race_req_rise_at,
+               request, outcome);
+    end
+  end
+  wait_parked(param_idle * 4 + 5000);
+  standby_on = 1'b0;
+
+  $display("INFO offsets %0d to %0d: %0d WAKE writes cancelled the entry, %0d woke the end after it",
+           first, last, cancelled, completed);
+  measure("standby_race_release_after_ack", real'(worst_release),
+          $sformatf("target <=%0d", RACE_RELEASE_MAX));
+  measure("standby_race_first_message", real'(worst_wake), $sformatf("target <=%0d", 64 + param_wake));
+  for (int e = 0; e < 2; e++) begin
+    if (race_withdrawn[e] != 0) begin
+      fail($sformatf("end %s: %0d electrical-idle requests withdrawn before the acknowledge",
+                     end_name(e), race_withdrawn[e]));
+    end
+    measure($sformatf("standby_race_entry_end_%s", e == END_A ? "a" : "b"),
+            real'(standby_delay_max[e]), $sformatf("target <=%0d", idle + 32));
+    if (standby_delay_max[e] > idle + 32) begin
+      fail($sformatf("end %s: standby requested %0d cycles after the idle condition", end_name(e),
+                     standby_delay_max[e]));
+    end
+  end
+endtask
