@@ -1151,7 +1151,10 @@ direction of the data.
    * - ``pyl_tx_packer``
      - ``pyl_retry``
      - Closed flit (``tx_flit_t``: 15 slots, slot count, first-message
-       offset) with valid and ready. The ready is a one-cycle pulse from a
+       offset) with valid and ready. The valid and the flit leave straight
+       from the packer's output register, which is loaded from the next state
+       of its flit buffers, so a flit is offered in the cycle after it closes
+       and the register adds no latency. The ready is a one-cycle pulse from a
        register, in the cycle after the retry controller loaded beat 2 of the
        flit, and the retry controller keeps its own copy of the last beat. The
        packer also drives ``hold_wait_o``, one bit per coalescing hold that a

@@ -74,7 +74,8 @@ module pyl_tx_packer
   } beat_plan_t;
 
   typedef logic [BEAT_SLOTS-1:0][SLOT_W-1:0] beat_slots_t;
-  typedef logic [BUFFERS-1:0][SLOTS-1:0][SLOT_W-1:0] ring_data_t;
+  typedef logic [SLOTS-1:0][SLOT_W-1:0] buffer_data_t;
+  typedef buffer_data_t [BUFFERS-1:0] ring_data_t;
   typedef logic [BUFFERS-1:0][SLOTS-1:0] ring_flags_t;
 
   function automatic buffer_idx_t buffer_next(buffer_idx_t buffer);
@@ -97,6 +98,16 @@ module pyl_tx_packer
     first_start = NONE_FIRST;
     for (int k = SLOTS - 1; k >= 0; k--) begin
       if (starts[k] && (slot_idx_t'(k) < count)) first_start = slot_idx_t'(k);
+    end
+  endfunction
+
+  // Flit as it leaves, unused slots as zeros
+  function automatic tx_flit_t flit_view(buffer_data_t data, logic [SLOTS-1:0] starts,
+                                         slot_idx_t count);
+    flit_view.slots = count;
+    flit_view.first = first_start(starts, count);
+    for (int k = 0; k < SLOTS; k++) begin
+      flit_view.payload[k*SLOT_W+:SLOT_W] = (slot_idx_t'(k) < count) ? data[k] : '0;
     end
   endfunction
 
@@ -124,6 +135,12 @@ module pyl_tx_packer
   buffer_idx_t                   open_q;
   ring_pos_t                     write_q;
   ring_pos_t                     commit_q;
+
+  // Output register, a copy of the head buffer
+  logic                          flit_valid_q;
+  slot_idx_t                     flit_slots_q;
+  slot_idx_t                     flit_first_q;
+  payload_t                      flit_payload_q;
 
   // ===========================================================================
   // Port beat framing
@@ -384,11 +401,13 @@ module pyl_tx_packer
   logic                      take;
   logic        [BUFFERS-1:0] closed_d;
   slot_idx_t   [BUFFERS-1:0] count_d;
+  buffer_idx_t               head_d;
   buffer_idx_t               open_d;
   ring_pos_t                 write_d;
   ring_pos_t                 commit_d;
 
-  assign take = flit_valid_o & flit_ready_i;
+  assign take   = flit_valid_q & flit_ready_i;
+  assign head_d = take ? buffer_next(head_q) : head_q;
 
   always_comb begin
     closed_d = closed_q;
@@ -419,15 +438,22 @@ module pyl_tx_packer
     end
   end
 
-  // Unused slots leave as zeros
-  always_comb begin
-    flit_valid_o = closed_q[head_q];
-    flit_o.slots = count_q[head_q];
-    flit_o.first = first_start(ring_start_q[head_q], count_q[head_q]);
-    for (int k = 0; k < SLOTS; k++) begin
-      flit_o.payload[k*SLOT_W+:SLOT_W] = (slot_idx_t'(k) < count_q[head_q]) ? ring_q[head_q][k] : '0;
-    end
-  end
+  // ===========================================================================
+  // Output register
+  // ===========================================================================
+  // The output register is loaded from the next state of the ring, so it always
+  // equals the head buffer's flit. A mux over the buffers at the port would not
+  // fit the output budget of the unit.
+  logic     flit_valid_d;
+  logic     flit_load;
+  tx_flit_t flit_d;
+
+  assign flit_valid_d = closed_d[head_d];
+  assign flit_load    = flit_valid_d & (~flit_valid_q | take);
+  assign flit_d       = flit_view(ring_d[head_d], ring_start_d[head_d], count_d[head_d]);
+
+  assign flit_valid_o = flit_valid_q;
+  assign flit_o       = '{slots: flit_slots_q, first: flit_first_q, payload: flit_payload_q};
 
   // ===========================================================================
   // Status
@@ -484,7 +510,7 @@ module pyl_tx_packer
       ring_start_q <= ring_start_d;
       closed_q     <= closed_d;
       count_q      <= count_d;
-      head_q       <= take ? buffer_next(head_q) : head_q;
+      head_q       <= head_d;
       open_q       <= open_d;
       write_q      <= write_d;
       commit_q     <= commit_d;
@@ -495,12 +521,34 @@ module pyl_tx_packer
     ring_q <= ring_d;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flit_valid_q <= 1'b0;
+      flit_slots_q <= '0;
+      flit_first_q <= NONE_FIRST;
+    end else begin
+      flit_valid_q <= flit_valid_d;
+      if (flit_load) begin
+        flit_slots_q <= flit_d.slots;
+        flit_first_q <= flit_d.first;
+      end
+    end
+  end
+
+  // Payload needs no reset, it is qualified by the valid
+  always_ff @(posedge clk_i) begin
+    if (flit_load) flit_payload_q <= flit_d.payload;
+  end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  logic [1:0] closed_span;
-  logic [1:0] closed_total;
-  logic [4:0] ahead;
+  logic     [1:0] closed_span;
+  logic     [1:0] closed_total;
+  logic     [4:0] ahead;
+  tx_flit_t       head_flit;
+
+  assign head_flit = flit_view(ring_q[head_q], ring_start_q[head_q], count_q[head_q]);
 
   always_comb begin
     closed_total = '0;
@@ -530,6 +578,8 @@ module pyl_tx_packer
   `PYL_ASSERT(spec_matches_frame, !beat_valid_q |-> ((write_q != commit_q) == (remain_q != '0)))
   `PYL_ASSERT(frame_state, drop_q |-> (remain_q == '0))
   `PYL_ASSERT(events_bounded, event_count_q <= event_count_t'(5))
+  `PYL_ASSERT(output_is_head, flit_valid_o == closed_q[head_q])
+  `PYL_ASSERT(output_matches_head, flit_valid_o |-> flit_o == head_flit)
   `PYL_ASSERT(busy_while_valid, flit_valid_o |-> busy_o)
   `PYL_ASSERT(empty_when_idle, empty_o |-> !flit_valid_o && !beat_valid_q)
   `PYL_ASSERT_KNOWN(tready_known, s_axis_tready_o)
