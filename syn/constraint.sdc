@@ -12,13 +12,17 @@ set top_output_delay_min  0
 
 # Unit-to-unit ports. The driver keeps 900 ps from its clock to the port and
 # the receiver 1,800 ps from the port to its register, which leaves 300 ps of
-# the 3,000 ps period for the wire between two unit layouts. A path through a
-# unit from input to output gets 3,000 - 1,200 - 2,100 = -300 ps, so any such
-# path fails the unit's own layout.
+# the 3,000 ps period for the wire and the clock skew between two unit
+# layouts. A path through a unit from input to output gets
+# 3,000 - 1,200 - 2,100 = -300 ps, so any such path fails the unit's own layout.
+# These delays count from the clock as it reaches the unit's own registers (the
+# reference pin below), since the clock tree of the assembled design brings
+# every unit's registers to one arrival time. A unit output must not change
+# before its own clock edge, and a unit input may change from it on.
 set unit_input_delay_max  1200
-set unit_input_delay_min  50
+set unit_input_delay_min  0
 set unit_output_delay_max 2100
-set unit_output_delay_min -50
+set unit_output_delay_min 0
 
 set top_port_patterns {
   rst_ni s_axis_* m_axis_* phy_* psel_i penable_i paddr_i pwrite_i pwdata_i pstrb_i
@@ -36,25 +40,48 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 set data_inputs [all_inputs -no_clocks]
 set all_outs    [all_outputs]
 
-set_input_delay  -clock clk -max $unit_input_delay_max  $data_inputs
-set_input_delay  -clock clk -min $unit_input_delay_min  $data_inputs
-set_output_delay -clock clk -max $unit_output_delay_max $all_outs
-set_output_delay -clock clk -min $unit_output_delay_min $all_outs
-
-# Top-level ports override the unit budget
-set input_names {}
-foreach port $data_inputs {
-  lappend input_names [get_full_name $port]
-}
+# Top-level ports of pyl_link and unit ports wired straight to them
+set top_ports {}
 foreach pattern $top_port_patterns {
   foreach port [get_ports -quiet $pattern] {
-    if { [lsearch -exact $input_names [get_full_name $port]] >= 0 } {
-      set_input_delay  -clock clk -max $top_input_delay_max  $port
-      set_input_delay  -clock clk -min $top_input_delay_min  $port
-    } else {
-      set_output_delay -clock clk -max $top_output_delay_max $port
-      set_output_delay -clock clk -min $top_output_delay_min $port
-    }
+    lappend top_ports [get_full_name $port]
+  }
+}
+
+# Clock pin of one register, the reference of the unit-to-unit delays. It is
+# the ideal clock until clock tree synthesis and the propagated arrival after.
+set reference_pin {}
+foreach register [all_registers -edge_triggered] {
+  set clock_pins [get_pins -quiet -of_objects $register -filter "is_clock==1"]
+  if { [llength $clock_pins] > 0 } {
+    set reference_pin [lindex $clock_pins 0]
+    break
+  }
+}
+
+foreach port $data_inputs {
+  if { [lsearch -exact $top_ports [get_full_name $port]] >= 0 } {
+    set_input_delay -clock clk -max $top_input_delay_max $port
+    set_input_delay -clock clk -min $top_input_delay_min $port
+  } elseif { $reference_pin ne {} } {
+    set_input_delay -clock clk -max $unit_input_delay_max -reference_pin $reference_pin $port
+    set_input_delay -clock clk -min $unit_input_delay_min -reference_pin $reference_pin $port
+  } else {
+    set_input_delay -clock clk -max $unit_input_delay_max $port
+    set_input_delay -clock clk -min $unit_input_delay_min $port
+  }
+}
+
+foreach port $all_outs {
+  if { [lsearch -exact $top_ports [get_full_name $port]] >= 0 } {
+    set_output_delay -clock clk -max $top_output_delay_max $port
+    set_output_delay -clock clk -min $top_output_delay_min $port
+  } elseif { $reference_pin ne {} } {
+    set_output_delay -clock clk -max $unit_output_delay_max -reference_pin $reference_pin $port
+    set_output_delay -clock clk -min $unit_output_delay_min -reference_pin $reference_pin $port
+  } else {
+    set_output_delay -clock clk -max $unit_output_delay_max $port
+    set_output_delay -clock clk -min $unit_output_delay_min $port
   }
 }
 
