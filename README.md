@@ -126,8 +126,14 @@ connection splits the cycle: the driving unit keeps 900 ps from its clock edge
 to the port (output delay 2,100 ps), the receiving unit 1,800 ps from the port
 to its register (input delay 1,200 ps), and 300 ps are left for the wire
 between two unit layouts. A path that entered and left one unit would get
--300 ps, so it fails the unit's own layout. The minimum delays between units
-are -50 ps (output) and 50 ps (input).
+-300 ps, so it fails the unit's own layout. The unit-to-unit delays count from
+the clock as it reaches the unit's own registers (a reference pin in the SDC),
+because the clock tree of the assembled design brings every unit to one
+arrival time, and the 300 ps also cover the clock skew between units. The
+minimum delays between units are 0 ps: an output must not change before its
+unit's clock edge, and an input may change from it on. Hold between units
+therefore rests on the driver's clock-to-output delay being larger than the
+skew between the two units in the assembled design.
 
 `make synth` (outside CI) synthesized the whole design for ASAP7 with the
 fakeram and fakeregfile macros: 168,908 cells, worst setup slack +1,106 ps and
