@@ -258,14 +258,18 @@ can be laid out and timed alone. The findings are listed in the table below.
      - A sender whose clock is off while it holds a valid misses the ready and
        offers the same transfer twice.
      - High
-     - Every unit keeps ``busy_o`` high while it holds an output valid. The
-       top level asserts that the packer, retry controller, encoder, tracker
-       and unpacker are clocked while they hold a valid that waits for a
-       ready. The link controller, lane transmitter, lane receiver, decoder
-       and register unit have no such assertion.
-     - ``a_packer_clocked``, ``a_retry_clocked``, ``a_encoder_clocked``,
-       ``a_tracker_clocked`` and ``a_unpacker_clocked`` of ``pyl_link`` in
-       every top-level and peer run
+     - Every unit keeps ``busy_o`` high while it holds an output valid or
+       pulse. The top level asserts that the packer, retry controller,
+       encoder, tracker and unpacker are clocked while they hold a valid that
+       waits for a ready, and that the link controller, encoder, both lane
+       units, decoder, tracker and unpacker are clocked in every cycle one of
+       their pulses is high. Levels that stand for state (the tracker's NAK,
+       the link controller's control-flit request) may be held while the
+       clock is off. The register unit and the manager have no such
+       assertion, since the manager is never gated and the register unit
+       sends levels only.
+     - ``a_*_clocked`` and ``a_*_pulse_clocked`` of ``pyl_link`` in every
+       top-level and peer run
    * - 25
      - A ready computed from registered state leaves a one-cycle gap per flit,
        80% of the ceiling at x8.
@@ -309,8 +313,20 @@ can be laid out and timed alone. The findings are listed in the table below.
      - The register header had no ``CTRL.WAKE`` field.
      - Low
      - The field is in ``sw/pyl_regs.h``.
-     - ``unit/regs/regs_wake`` checks bit 9, the position the header gives. No
-       test compiles the header.
+     - ``unit/regs/regs_wake`` checks bit 9, the position the header gives,
+       and the header check of ``make test`` (``dv/sw/pyl_regs_check.c``)
+       compiles the header against the register map.
+   * - 31
+     - A write of 1 to ``CTRL.WAKE`` that reached the manager in the cycle the
+       idle count expired was lost. The expiry started the entry although the
+       wake had just cleared the idle condition, and the end parked and
+       stayed parked.
+     - High
+     - The expiry starts the entry only while the idle condition holds, and
+       the manager asserts that a wake event in that cycle or during the
+       entry cancels it.
+     - ``top/standby_wake_race``, ``top/standby_wake_race_i40``,
+       ``a_wake_cancels_entry`` of ``pyl_pwr_mgr``
 
 The budget figures of the Poissy-LL architecture listed below were recomputed
 and held.

@@ -395,14 +395,6 @@ Each open issue is listed below with its reason. The list is kept equal to
      - ``make gatesim`` runs one test on the Yosys netlist of ``make synth``
        with zero delays, before placement and buffering. The encoder's running
        CRC and check sums are reset so that the run from X stays known.
-   * - Wake write during standby entry
-     - ``top/standby_wake_race`` and ``top/standby_wake_race_i40`` fail. The
-       request comes 4 cycles after the idle count expires, and a write of 1
-       to ``CTRL.WAKE`` whose access phase is 3 cycles before the request is
-       lost: the entry completes and the end stays parked. A wake write on
-       any other cycle of the window cancels the entry or wakes the end as
-       specified, and a message sent right after the lost write still wakes
-       the end and is delivered in time.
    * - Murphi models
      - They leave out time, flit contents and the replay count, and the
        replay model runs near its five-minute limit on a loaded host.

@@ -516,6 +516,18 @@ module pyl_link
   `PYL_ASSERT(a_tracker_clocked, tk_up_valid |-> unit_en[UNIT_TRK])
   `PYL_ASSERT(a_unpacker_clocked, m_axis_tvalid_o |-> unit_en[UNIT_UNPK])
 
+  // A pulse must be clocked in the cycle it is high, or its register would
+  // hold it and the receiver would see it again
+  `PYL_ASSERT(a_lctrl_pulse_clocked,
+              lc_ack_valid | lc_nak_valid | lc_credit_valid | lc_pmsg_rx_valid | lc_last_seq_valid
+              | lc_nak_sent |-> unit_en[UNIT_LCTRL])
+  `PYL_ASSERT(a_encoder_pulse_clocked, enc_sent_valid |-> unit_en[UNIT_ENC])
+  `PYL_ASSERT(a_lane_tx_clocked, |phy_tx_valid_o |-> unit_en[UNIT_LTX])
+  `PYL_ASSERT(a_lane_rx_clocked, lr_beat_valid | lr_abort |-> unit_en[UNIT_LRX])
+  `PYL_ASSERT(a_decoder_clocked, dec_flit_valid |-> unit_en[UNIT_DEC])
+  `PYL_ASSERT(a_tracker_pulse_clocked, tk_lc_update |-> unit_en[UNIT_TRK])
+  `PYL_ASSERT(a_unpacker_pulse_clocked, up_flit_done | up_bypass_taken |-> unit_en[UNIT_UNPK])
+
   // Nothing leaves while electrical idle is requested or acknowledged
   `PYL_ASSERT(a_quiet_in_eidle, phy_eidle_req_o || phy_eidle_ack_i |-> phy_tx_valid_o == '0)
 

@@ -396,7 +396,7 @@ module pyl_pwr_mgr
           own_retrain_d   = 1'b0;
           peer_retrain_d  = 1'b0;
           retrain_event_d = 1'b1;
-        end else if (idle_expire) begin
+        end else if (idle_expire && idle_cond) begin
           entry_d = 1'b1;
         end
       end
@@ -678,6 +678,8 @@ module pyl_pwr_mgr
   `PYL_ASSERT(a_hold_in_eidle, phy_eidle_req_o || phy_eidle_ack_i |-> tx_hold_o)
   `PYL_ASSERT(a_wake_bit_taken,
               state_q == LINK_STANDBY && cfg_i.wake |=> wake_q || state_q != LINK_STANDBY)
+  `PYL_ASSERT(a_wake_cancels_entry,
+              state_q == LINK_UP && (entry_q || idle_expire) && wake_event |=> !entry_q && state_q != LINK_STANDBY)
   `PYL_ASSERT(a_replay_after_eidle, retrain_replay_q |-> $past(state_q) == LINK_RETRAIN)
   `PYL_COVER(c_standby, state_q == LINK_STANDBY)
   `PYL_COVER(c_wake, state_q == LINK_WAKE)
