@@ -262,12 +262,10 @@ can be laid out and timed alone. The findings are listed in the table below.
        pulse. The top level asserts that the packer, retry controller,
        encoder, tracker and unpacker are clocked while they hold a valid that
        waits for a ready, and that the link controller, encoder, both lane
-       units, decoder, tracker and unpacker are clocked in every cycle one of
-       their pulses is high. Levels that stand for state (the tracker's NAK,
-       the link controller's control-flit request) may be held while the
-       clock is off. The register unit and the manager have no such
-       assertion, since the manager is never gated and the register unit
-       sends levels only.
+       units, decoder, tracker, unpacker and register unit are clocked in
+       every cycle one of their pulses is high. Levels that stand for state
+       (the tracker's NAK, the link controller's control-flit request) may be
+       held while the clock is off. The manager is never gated.
      - ``a_*_clocked`` and ``a_*_pulse_clocked`` of ``pyl_link`` in every
        top-level and peer run
    * - 25

@@ -527,6 +527,7 @@ module pyl_link
   `PYL_ASSERT(a_decoder_clocked, dec_flit_valid |-> unit_en[UNIT_DEC])
   `PYL_ASSERT(a_tracker_pulse_clocked, tk_lc_update |-> unit_en[UNIT_TRK])
   `PYL_ASSERT(a_unpacker_pulse_clocked, up_flit_done | up_bypass_taken |-> unit_en[UNIT_UNPK])
+  `PYL_ASSERT(a_regs_pulse_clocked, cfg.wake | cfg.target_width_wr |-> unit_en[UNIT_REGS])
 
   // Nothing leaves while electrical idle is requested or acknowledged
   `PYL_ASSERT(a_quiet_in_eidle, phy_eidle_req_o || phy_eidle_ack_i |-> phy_tx_valid_o == '0)
