@@ -54,6 +54,10 @@ export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
 export PLACE_DENSITY       ?= 0.60
 
+# Hold is repaired after clock tree synthesis and global routing, not after
+# detailed routing, so it keeps 20 ps for what detailed routing moves
+export HOLD_SLACK_MARGIN    = 20
+
 # The decoder brings about 2,500 flit and lane pins to a small core, and at
 # 40 % its detailed routing did not converge (1,675 violations after two
 # passes, most of them M2 end-of-line keep-outs next to the flit registers).
