@@ -569,8 +569,11 @@ The link state machine has the states below. The state is readable in the
 8.2 Bring-up
 ------------
 
-After reset the end releases electrical idle, enables lanes 0 and 1 and enters
-QUIET. It sends an init flit every init period, always at x2 on lanes 0 and 1.
+After reset the end enables lanes 0 and 1 and enters QUIET. It keeps the
+electrical-idle request of reset until the PHY acknowledges it, even after a
+reset shorter than the PHY's answer, then releases it and sends nothing until
+the cycle after the acknowledge drops. It leaves QUIET only with the request
+released. It sends an init flit every init period, always at x2 on lanes 0 and 1.
 During QUIET it ignores every received flit, so that flits of a session from
 before the reset drain before anything can bring the end up. The quiet time
 must exceed the worst-case round trip (default 512 cycles).
@@ -1093,9 +1096,11 @@ The outcomes below hold wherever two requests meet on one resource.
      - The retransmission goes first, the new flit in the next flit time
    * - An ACK that retires a flit waiting for, or in, retransmission
      - A waiting retransmission is cancelled. One already started completes
-       and the receiver drops it as a duplicate. An ACK takes effect within
-       12 cycles of the last cycle of its flit at the PHY receive port, so no
-       retransmission of a retired flit starts later than that.
+       and the receiver drops it as a duplicate. No retransmission of a
+       retired flit starts at the PHY transmit port later than 8 cycles plus
+       one flit time (12, 16 and 24 cycles at x8, x4 and x2) after the last
+       cycle of the ACK's flit at the PHY receive port. The flit time covers
+       a retransmission handed to the encoder just before the ACK took effect.
    * - A NAK for the flit whose header carried the ACK
      - ACK first, then NAK, from the same header. A NAK offset is relative to
        the ACK of its own header.

@@ -189,9 +189,11 @@ reference peer, the scoreboard or the channel model.
        carrying the newer ACK of that later flit, and the peer flit is retired
        without a replay.
    * -
-     - ``peer/ack_cancels_replay``
+     - ``peer/ack_cancels_replay``, ``peer/ack_cancels_replay_x4``,
+       ``peer/ack_cancels_replay_x2``
      - An ACK that arrives around the replay timeout cancels a waiting
-       retransmission, and no retired flit starts more than 12 cycles after it
+       retransmission, and no retired flit starts more than 8 cycles plus one
+       flit time after it (12, 16 and 24 cycles at x8, x4 and x2)
    * - Sequence wrap with the window full
      - ``peer/seq_wrap``
      - The DUT window is filled to 64 flits three times while the peer

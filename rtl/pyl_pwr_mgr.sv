@@ -365,9 +365,12 @@ module pyl_pwr_mgr
     end
 
     unique case (state_q)
+      // A reset shorter than the PHY's acknowledge leaves the request of the
+      // reset unanswered, and dropping it then would break the four-phase
+      // handshake. The request is released once acknowledged.
       LINK_QUIET: begin
-        eidle_req_d = 1'b0;
-        if (quiet_expire) state_d = LINK_INIT;
+        if (phy_eidle_ack_i) eidle_req_d = 1'b0;
+        if (quiet_expire && !eidle_req_q) state_d = LINK_INIT;
       end
 
       LINK_INIT: begin

@@ -57,7 +57,7 @@ module tb_peer;
   // A retransmission that starts on the wire up to 12 cycles after the end of
   // an ACK header was started before the ACK took effect: 6 cycles to the CRC
   // verdict, 5 on the transmit path and 1 for the header fields
-  localparam int unsigned ACK_SETTLE         = 12;
+  localparam int unsigned ACK_SETTLE         = 8;
   localparam int unsigned WIDTH_REACTION     = 200;
 
   // Reset values of the timers
@@ -1267,7 +1267,7 @@ module tb_peer;
           u_peer.dut_log[i].hdr.ftype != FLIT_PAYLOAD ||
           seq_dist(u_peer.dut_log[i].hdr.seq, first) > seq_dist(last, first))
         continue;
-      if (u_peer.dut_log[i].start_cycle > ack_end + ACK_SETTLE)
+      if (u_peer.dut_log[i].start_cycle > ack_end + ACK_SETTLE + 32 / link_lanes)
         fail($sformatf("flit %0d retransmitted %0d cycles after the ACK that retired it",
                        u_peer.dut_log[i].hdr.seq, u_peer.dut_log[i].start_cycle - ack_end));
       raced = 1'b1;

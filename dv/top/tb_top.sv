@@ -78,14 +78,19 @@ module tb_top;
   logic        rst_b_n;
   logic [63:0] cycle;
 
+  // A falling reset edge before the first clock, so the asynchronous reset
+  // acts whatever the initial state
   initial begin
     clk     = 1'b0;
+    rst_a_n = 1'b1;
+    rst_b_n = 1'b1;
+    cycle   = '0;
+    #1;
     rst_a_n = 1'b0;
     rst_b_n = 1'b0;
-    cycle   = '0;
   end
 
-  always #1 clk = ~clk;
+  always #2 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -500,6 +505,7 @@ module tb_top;
   int unsigned     param_replay;
   int unsigned     param_kinds;
   string           param_end;
+  int unsigned     param_reset;
   string           param_stuck;
 
   function automatic void fail(string reason);
@@ -592,11 +598,13 @@ module tb_top;
     if (id_b != ID_VALUE) fail($sformatf("end B: ID %08h in the first cycle after reset", id_b));
   endtask
 
+  // Reset low for the given number of cycles, at least two so that the port
+  // values of reset can be checked
   task automatic reset_end(input int unsigned e, input int unsigned cycles);
     @(posedge clk);
     if (e == END_A) rst_a_n <= 1'b0;
     else rst_b_n <= 1'b0;
-    wait_cycles(cycles);
+    wait_cycles((cycles > 2) ? cycles - 1 : 1);
     check_reset_ports(e);
     release_reset(e == END_A, e == END_B);
   endtask
@@ -727,6 +735,7 @@ module tb_top;
     if (!$value$plusargs("replay=%d", param_replay)) param_replay = 0;
     if (!$value$plusargs("kinds=%d", param_kinds)) param_kinds = 15;
     if (!$value$plusargs("end=%s", param_end)) param_end = "a";
+    if (!$value$plusargs("reset_cycles=%d", param_reset)) param_reset = 16;
     if (!$value$plusargs("stuck=%s", param_stuck)) param_stuck = "data";
 
     u_src_a.seed(seed);

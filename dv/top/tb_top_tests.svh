@@ -192,7 +192,7 @@ task automatic test_reset();
   // Reset in mid-traffic
   sb_set_at_most_once(AB, 1'b1);
   sb_set_at_most_once(BA, 1'b1);
-  reset_end(e, 16);
+  reset_end(e, param_reset);
   set_ctrl(e, param_width, 1'b0);
   wait_up(20000);
   wait_width(param_width, 20000);
