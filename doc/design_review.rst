@@ -325,6 +325,26 @@ can be laid out and timed alone. The findings are listed in the table below.
        entry cancels it.
      - ``top/standby_wake_race``, ``top/standby_wake_race_i40``,
        ``a_wake_cancels_entry`` of ``pyl_pwr_mgr``
+   * - 32
+     - A reset of 3 cycles, shorter than the PHY's answer to the
+       electrical-idle request raised in reset, dropped the request in the
+       cycle the acknowledge rose. The end then sent init flits while the
+       acknowledge was high.
+     - High
+     - After reset the manager keeps the request until it is acknowledged and
+       leaves QUIET only with it released.
+     - ``top/reset_short_a3``, ``top/reset_short_b3``, ``top/reset_short_a2``,
+       ``a_hold_in_eidle`` and ``a_quiet_in_eidle``
+   * - 33
+     - The specification bounded the start of a retired flit's retransmission
+       by 12 cycles after the ACK's flit at every width. A retransmission
+       handed to the encoder just before the ACK took effect leaves a flit
+       time later at x4 and x2 (14 and 22 cycles measured).
+     - Low
+     - The bound is 8 cycles plus one flit time (12, 16 and 24 cycles). The
+       receiver drops the duplicate, so nothing is lost either way.
+     - ``peer/ack_cancels_replay``, ``peer/ack_cancels_replay_x4``,
+       ``peer/ack_cancels_replay_x2``
 
 The budget figures of the Poissy-LL architecture listed below were recomputed
 and held.

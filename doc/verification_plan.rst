@@ -236,6 +236,13 @@ reference peer, the scoreboard or the channel model.
        the idle count expiry and the electrical-idle request cancels the
        entry or wakes the end after it, and a write of 0 or a read changes
        nothing (section 3)
+   * - A reset of one end shorter than the PHY's electrical-idle answer
+     - ``top/reset_short_a3``, ``top/reset_short_b3``, ``top/reset_short_a2``
+     - Reset held for 3 or 2 cycles in mid-traffic, against a PHY that answers
+       in 4. The end keeps the request until it is acknowledged and sends
+       nothing while the acknowledge is high (assertions ``a_hold_in_eidle`` and
+       ``a_quiet_in_eidle``), and the traffic offered after the link is up
+       again arrives in order.
    * - Two symbol errors in one interleave that the FEC miscorrects and the CRC
        must reject
      - ``peer/miscorrect``
@@ -258,6 +265,15 @@ undriven or multiply driven net. It also fails on any unit output whose
 fan-in reaches a unit input without passing a register, and lists such outputs
 in ``build/elab/crossings.txt``. ``make model`` runs the Murphi models outside
 CI (see the model-check document).
+
+A soak of the top-level and peer benches was run once outside the repository,
+with a driver script that is not part of it: 7,403 runs at seeds 2000 to 2080,
+about 100 million simulated cycles, the random tests at their own settings
+and at harsher ones (ten and thirty times the noisy-link error rates, sink
+ready down to 5%, resets of 1 to 64 cycles at random times, and the peer tests
+at x4 and x2). It found the short-reset fault and the ACK bound of design
+review rows 32 and 33, and no lost, duplicated or reordered message and no
+hang. Its other findings are listed in section 6.
 
 ``make synth`` and ``make pnr`` run outside CI. The synthesis timing report
 has a section that lists every timed path through a unit input and then an
