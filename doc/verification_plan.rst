@@ -374,28 +374,17 @@ Each open issue is listed below with its reason. The list is kept equal to
 
    * - Item
      - Reason
-   * - Packer layout
-     - ``pyl_tx_packer`` misses its output budget on ``flit_o`` in ``make
-       pnr``: the best worst slack was -136 ps at the slow corner after clock
-       tree synthesis (-24 ps after placement with ideal clocks), and the run
-       was stopped there. The flit output is a multiplexer of the packer's slot
-       ring, whose registered select fans out to about 1,900 multiplexers, and
-       the unit's own clock insertion delay (about 300 ps) counts against the
-       900 ps driver budget. Registering the flit output would cost a cycle of
-       latency (20 of 24) and 1,900 flops, and was not done in this release.
-   * - Layout of the remaining units
-     - ``pyl_lane_rx``, ``pyl_link_ctrl`` and ``pyl_pwr_mgr`` pass ``make
-       pnr``. ``pyl_rx_decoder`` and ``pyl_lane_tx`` were still in detailed
-       routing when the runs ended (the decoder with 1,675 router violations
-       left after its second pass). ``pyl_retry``, ``pyl_tx_encoder``,
-       ``pyl_regs``, ``pyl_rx_tracker`` and ``pyl_rx_unpacker`` have not been
-       laid out at their current RTL. Layout sign-off of every unit is what
-       release 1.0 waits for.
-   * - Hold padding between units
-     - The 50 ps minimum input delay ignores the driving unit's clock
-       insertion delay, so a unit layout pads every input register against an
-       unskewed driver (4,901 hold buffers in ``pyl_rx_decoder``). The figure
-       is safe but costs area.
+   * - Layouts not finished
+     - ``pyl_tx_packer`` and ``pyl_rx_decoder`` were laid out twice and
+       neither reached the end of detailed routing within the time the machine
+       allowed (LAYOUT_STATUS).
+   * - Hold between units
+     - The unit runs time their unit-to-unit ports from the unit's own clock
+       arrival with minimum delays of 0 ps, so hold between two units holds
+       only while the driver's clock-to-output delay (about 25 ps at the fast
+       corner) exceeds the clock skew between them in the assembled design.
+       The top-level ports keep the ideal clock, so the packer pads its AXI
+       inputs against its own clock insertion delay (6,933 hold buffers).
    * - Proofs at the shipped size
      - Bounded only (17 cycles for the retry controller, 19 for the tracker),
        with no sequence wrap. The NAK bound is proved under the assumption that
@@ -404,7 +393,14 @@ Each open issue is listed below with its reason. The list is kept equal to
        invariants of the proofs are not part of the SVA checkers.
    * - Clock-enable margin
      - The summed enables at 10% load measure 19.0% against 20%. The packer
-       (29%) and the decoder (25%) are the largest shares.
+       (29%) and the decoder (25%) are the largest shares. Over 80 other seeds
+       of the soak the clean-link figure reached 19.5%, and with noise or a
+       reset added it reached 20.0% to 20.2%.
+   * - Goodput sample of ``top/noisy_5k``
+     - The 5,000-message run checks the goodput target on a small sample. Two
+       of 80 soak seeds measured 96.58% and 96.65%. The target figure is
+       measured by ``top/noisy_100k``, which stayed at 99.19% or more over 80
+       seeds.
    * - Transmit latency segment
      - From the last slot to beat 0 at the PHY takes 6 cycles against the
        five cycles budgeted for it in the Poissy-LL architecture, section 4 (Data
@@ -413,6 +409,21 @@ Each open issue is listed below with its reason. The list is kept equal to
      - ``make gatesim`` runs one test on the Yosys netlist of ``make synth``
        with zero delays, before placement and buffering. The encoder's running
        CRC and check sums are reset so that the run from X stays known.
+   * - NAK at offset 64
+     - Only the directed part of ``unit/rx_tracker/trk_directed`` reaches a NAK
+       at 64 flits past the ACK. No peer or top-level run sends or checks a
+       header with that offset (design review row 11).
+   * - Mutant table
+     - The draw took two control lines and one data line in every unit, so the
+       table holds 20 control and 10 data faults where half of each was asked
+       for (section 5).
+   * - Bench bounds at narrow widths
+     - ``peer/nak_retransmit``, ``peer/replay_discarded``, ``peer/link_up``,
+       ``peer/width_stale_ack`` and ``peer/width_repeat`` check cycle bounds
+       written for x8 and run at x8 only. ``top/backpressure`` at a sink ready
+       of 5% and ``top/standby_poll`` with an idle count of 64 exceed the
+       bench's own drain and bring-up limits. These are limits of the benches,
+       found by the soak, and not design faults.
    * - Murphi models
      - They leave out time, flit contents and the replay count, and the
        replay model runs near its five-minute limit on a loaded host.

@@ -66,3 +66,9 @@ ifeq ($(DESIGN_NAME),pyl_rx_decoder)
 export CORE_UTILIZATION     = 30
 export PLACE_DENSITY        = 0.45
 endif
+
+# The unpacker has about 4,500 pins, more than a 40 % core has places for on
+# its edges, so its core is sized by its pins
+ifeq ($(DESIGN_NAME),pyl_rx_unpacker)
+export CORE_UTILIZATION     = 20
+endif

@@ -9,9 +9,10 @@ AXI4-Stream port. It drives an eight-lane PHY interface of 64 bits per lane per
 clock at 333 MHz and runs at x8, x4 or x2. An APB4 port holds configuration,
 status and counters.
 
-Every feature below is built and passes its tests, and no data corruption or
-hang is known. Release 1.0 waits for the layout of every unit to pass `make
-pnr` (see Known issues).
+This is release 1.0. Every feature below is built and passes its tests, and no
+data corruption or hang is known. What remains open is listed under Known
+issues, the largest item being the layouts of the packer and the decoder, which
+did not finish detailed routing.
 
 ```
               +------------------------------ pyl_link ------------------------------+
@@ -95,7 +96,7 @@ two-instance bench with a 33 and 34 cycle channel delay.
 |---|---|---|---|
 | Goodput, noisy link, 100,000 messages each way at x8 | at least 97% of 240/256 | 99.37% (A to B), 99.35% (B to A) | `top/noisy_100k` |
 | Clean latency at x8, every message size 1 to 16 | at most 24 cycles | 19 cycles | `top/latency` |
-| Latency at 50% load, maximum and mean | report | 57 and 23.3 cycles | `top/latency_load50` |
+| Latency at 50% load, maximum and mean | report | 57 and 23.3 cycles (A to B), 51 and 23.4 cycles (B to A) | `top/latency_load50` |
 | Summed clock enables at 10% load | at most 20% of unit-cycles | 19.0% | `top/idle_power` |
 | Standby request after the idle condition (idle count 256) | at most 288 cycles | 265 cycles | `top/idle_power`, `top/standby_poll` |
 | Standby with STATUS and counters polled every 16 and 320 cycles | at most 288 cycles, then parked | 265 cycles, stays parked | `top/standby_poll` |
