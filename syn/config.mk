@@ -70,5 +70,5 @@ endif
 # The unpacker has about 4,500 pins, more than a 40 % core has places for on
 # its edges, so its core is sized by its pins
 ifeq ($(DESIGN_NAME),pyl_rx_unpacker)
-export CORE_UTILIZATION     = 20
+export CORE_UTILIZATION     = 15
 endif
