@@ -357,7 +357,10 @@ control and 10 data faults where half of each was asked for. Rows cannot leave
 the table for this, and the script now alternates the odd line between control
 and data for later draws.
 Rows M10 and M14 left the table because the handshake changes removed their
-lines, and M31 and M32 were drawn for the same units to replace them.
+lines, and M31 and M32 were drawn for the same units to replace them. The
+statement of row M28 moved from line 570 to line 573 when lines were added
+above it, and since its text occurs four times in the file, its line number
+was updated to the same statement.
 A run that fails, including by its cycle watchdog or an assertion, kills the
 mutant. A build error or a wall-clock limit is not a kill. One survivor is
 waived in ``dv/mutants_waived.txt`` with its reason.
