@@ -378,13 +378,20 @@ Each open issue is listed below with its reason. The list is kept equal to
    * - Item
      - Reason
    * - Layouts not finished
-     - ``pyl_tx_packer`` and ``pyl_rx_decoder`` were laid out twice and
-       neither reached the end of detailed routing within the time the machine
-       allowed (LAYOUT_STATUS).
+     - ``pyl_lane_rx``, ``pyl_lane_tx``, ``pyl_link_ctrl``, ``pyl_pwr_mgr``,
+       ``pyl_regs`` and ``pyl_tx_encoder`` pass ``make pnr``.
+       ``pyl_tx_packer``, ``pyl_rx_decoder``, ``pyl_retry``, ``pyl_rx_tracker``
+       and ``pyl_rx_unpacker`` did not reach the end of detailed routing on a
+       machine shared by several layouts, and one run (``pyl_retry``) ran out
+       of memory there. Each has positive setup and hold slack at both corners
+       on its last finished stage (the README gives the figures and the
+       attempts). The packer's flit output, which missed its budget before,
+       now leaves from a register and meets it. Release 1.0 waits for these
+       layouts.
    * - Hold between units
      - The unit runs time their unit-to-unit ports from the unit's own clock
        arrival with minimum delays of 0 ps, so hold between two units holds
-       only while the driver's clock-to-output delay (about 25 ps at the fast
+       only while the driver's clock-to-output delay (about 30 ps at the fast
        corner) exceeds the clock skew between them in the assembled design.
        The top-level ports keep the ideal clock, so the packer pads its AXI
        inputs against its own clock insertion delay (6,933 hold buffers).

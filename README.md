@@ -9,10 +9,9 @@ AXI4-Stream port. It drives an eight-lane PHY interface of 64 bits per lane per
 clock at 333 MHz and runs at x8, x4 or x2. An APB4 port holds configuration,
 status and counters.
 
-This is release 1.0. Every feature below is built and passes its tests, and no
-data corruption or hang is known. What remains open is listed under Known
-issues, the largest item being the layouts of the packer and the decoder, which
-did not finish detailed routing.
+Every feature below is built and passes its tests, and no data corruption or
+hang is known. Release 1.0 waits for the layouts of five units to finish `make
+pnr` (see Timing sign-off and Known issues).
 
 ```
               +------------------------------ pyl_link ------------------------------+
@@ -104,19 +103,38 @@ two-instance bench with a 33 and 34 cycle channel delay.
 | Longest stall per width change, x8 to x2 and back | at most 128 cycles | 16 cycles | `top/width_change`, `top/width_change_replay` |
 | Backlogged slots per cycle at x8, x4, x2 | report (ceilings 3.75, 1.875, 0.9375) | 3.71, 1.87, 0.936 | `top/traffic_x8`, `top/traffic_x4`, `top/traffic_x2` |
 
-`make coverage` measured 99.6% of the RTL's line/block points (267 of 268) and
-99.4% of its branch points (499 of 502) over every test, after the exclusions
+`make coverage` measured 99.6% of the RTL's line/block points (269 of 270) and
+99.2% of its branch points (506 of 510) over every test, after the exclusions
 of `dv/coverage_waivers.txt`, with every cover point of the RTL hit.
 
 `make formal` proves the ordering, ownership, credit, window and NAK-bound
 properties of the retry controller and the tracker unbounded (k-induction) at a
 reduced size of four flits over sixteen sequence numbers, and bounded at the
-shipped size (17 and 19 cycles). `make formal-deep`, outside CI, reaches a
-sequence wrap with the window full at cycle 66 of the reduced size.
+shipped size (17 and 19 cycles). The NAK bound holds under the assumption that
+no other NAK, replay timeout or retrain replay arrives while the NAKed flit
+waits. `make formal-deep`, outside CI, reaches a sequence wrap with the window
+full at cycle 66 of the reduced size.
 
 `make mutants` kills 29 of the 30 deliberate one-line faults of
-`dv/mutants.tsv`. The survivor is waived as equivalent, with its reason, in
-`dv/mutants_waived.txt`.
+`dv/mutants.tsv`, each by the test its row names. The survivor is waived as
+equivalent, with its reason, in `dv/mutants_waived.txt`.
+
+## Sign-off runs
+
+The table below gives the latest result of every make target.
+
+| Make target | In CI | Result |
+|---|---|---|
+| `make lint` | yes | Verilator `-Wall` and slang clean on the behavioural and the macro build, three waivers with reasons in `rtl/lint/waivers.vlt` |
+| `make elab` | yes | No latch besides the ten clock gates, no loop, no undriven or multiply driven net, no unit output reached from a unit input |
+| `make test` | yes | 141 runs pass, none listed as a known failure |
+| `make coverage` | yes | 99.6% line/block, 99.2% branch, every cover point hit |
+| `make formal` | yes | Unbounded at the reduced size, bounded at the shipped size (above) |
+| `make mutants` | yes | 29 of 30 killed, one waived |
+| `make model` | no | Both Murphi models passed when last run (3,732,136 and 2,176,789 states, `doc/model_check.rst`), and they have not changed since |
+| `make synth` | no | 170,327 cells, no failing path, no path through a unit (below) |
+| `make pnr` | no | 6 of 11 units clean, 5 not finished (below) |
+| `make gatesim` | no | PASS, two netlist instances, 300 messages each way with a width change |
 
 ## Timing sign-off
 
@@ -125,55 +143,68 @@ sequence wrap with the window full at cycle 66 of the reduced size.
 minimum delays of 100 ps (input) and 0 ps (output). Every unit-to-unit
 connection splits the cycle: the driving unit keeps 900 ps from its clock edge
 to the port (output delay 2,100 ps), the receiving unit 1,800 ps from the port
-to its register (input delay 1,200 ps), and 300 ps are left for the wire
-between two unit layouts. A path that entered and left one unit would get
--300 ps, so it fails the unit's own layout. The unit-to-unit delays count from
-the clock as it reaches the unit's own registers (a reference pin in the SDC),
-because the clock tree of the assembled design brings every unit to one
-arrival time, and the 300 ps also cover the clock skew between units. The
-minimum delays between units are 0 ps: an output must not change before its
-unit's clock edge, and an input may change from it on. Hold between units
-therefore rests on the driver's clock-to-output delay being larger than the
-skew between the two units in the assembled design.
+to its register (input delay 1,200 ps), and 300 ps are left for the wire and
+the clock skew between two unit layouts. A path that entered and left one unit
+would get -300 ps, so it fails the unit's own layout. The unit-to-unit delays
+count from the clock as it reaches the unit's own registers (a reference pin in
+the SDC), because the clock tree of the assembled design brings every unit to
+one arrival time. The minimum delays between units are 0 ps: an output must not
+change before its unit's clock edge, and an input may change from it on. Hold
+between units therefore rests on the driver's clock-to-output delay being
+larger than the skew between the two units in the assembled design.
 
 `make synth` (outside CI) synthesized the whole design for ASAP7 with the
-fakeram and fakeregfile macros: 168,908 cells, worst setup slack +1,106 ps and
-worst hold slack +75 ps at the slow corner (+1,626 ps and +28 ps at the fast
+fakeram and fakeregfile macros: 170,327 cells, worst setup slack +1,030 ps and
+worst hold slack +75 ps at the slow corner (+1,591 ps and +28 ps at the fast
 corner) with the 3,000 ps clock, before placement. Its report lists no timed
 path that enters and leaves one unit.
 
 The whole design is past 40,000 cells, so `make pnr` lays it out unit by unit
 with the stock OpenROAD flow, from the one `syn/config.mk` and SDC, each unit
-whole. The units below passed: every net routed, no router DRC violation, and
-positive setup and hold slack at the slow (WC) and fast (BC) corners.
+whole. Timing repair keeps 20 ps of hold margin for the shift of detailed
+routing, and the decoder and the unpacker get larger cores for their pins. The
+units below passed: every net routed, no router DRC violation, and positive
+setup and hold slack at the slow (WC) and fast (BC) corners.
 
 | Unit | Cells | Macros | Core area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Clean |
 |---|---|---|---|---|---|---|---|---|---|
-| `pyl_lane_rx` | 5,097 | 0 | 1,603 | 459.3 | 11.2 | 691.1 | 36.8 | 0 | yes |
-| `pyl_link_ctrl` | 1,207 | 0 | 274 | 525.5 | 3.9 | 725.5 | 25.0 | 0 | yes |
-| `pyl_pwr_mgr` | 2,845 | 0 | 750 | 337.9 | 4.7 | 640.6 | 21.4 | 0 | yes |
+| `pyl_lane_rx` | 5,097 | 0 | 1,603 | 613.3 | 11.2 | 768.4 | 36.8 | 0 | yes |
+| `pyl_lane_tx` | 6,938 | 0 | 2,240 | 555.6 | 34.7 | 733.5 | 16.9 | 0 | yes |
+| `pyl_link_ctrl` | 1,134 | 0 | 274 | 645.4 | 23.3 | 781.8 | 16.9 | 0 | yes |
+| `pyl_pwr_mgr` | 2,709 | 0 | 709 | 561.0 | 29.7 | 747.8 | 20.6 | 0 | yes |
+| `pyl_regs` | 10,806 | 0 | 3,100 | 682.5 | 33.0 | 800.7 | 17.5 | 0 | yes |
+| `pyl_tx_encoder` | 14,340 | 0 | 5,205 | 629.4 | 33.1 | 775.8 | 19.9 | 0 | yes |
 
-The other units are not signed off yet. `pyl_tx_packer` misses its output
-budget: the best worst setup slack was -136 ps at the slow corner after clock
-tree synthesis, on the flit output multiplexer, and the run was stopped there.
-`pyl_rx_decoder` (38,000 cells) was in detailed routing with 1,675 router
-violations left after its second pass, and `pyl_lane_tx` in detailed
-routing, when the runs ended. `pyl_retry`, `pyl_tx_encoder`, `pyl_regs`,
-`pyl_rx_tracker` and `pyl_rx_unpacker` have not been taken through the
-layout of their current RTL.
+`pyl_lane_rx` and `pyl_lane_tx` were laid out before the 20 ps hold margin
+entered the config, and their hold slack is positive without it.
+
+The units below did not reach the end of detailed routing. Runs that could
+not finish in the time available were stopped to give the machine to the
+others. The slack of each was timed on its last finished stage with placement
+parasitics.
+
+| Unit | Cells at synthesis, macros | Core area (um2) | Last stage | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Attempts and outcome |
+|---|---|---|---|---|---|---|---|---|
+| `pyl_tx_packer` | 51,884, 0 | 18,415 | global route | 391.9 | 80.0 | 650.3 | 22.7 | Two. The first missed the flit output budget (-136 ps). The second, with the registered flit output, was stopped at the start of detailed routing. |
+| `pyl_rx_decoder` | 37,884, 0 | 18,532 | global route | 621.7 | 57.7 | 767.3 | 20.4 | Two, both stopped in detailed routing (the second at 30% of its first pass) |
+| `pyl_retry` | 10,888, 2 | 17,396 | global route | 262.1 | 53.6 | 562.8 | 20.0 | Two. The first failed hold repair on the RAM write data under the former unit-port minimum delays. The second ran out of memory in the third pass of detailed routing, with 386 violations left. |
+| `pyl_rx_tracker` | 14,904, 16 | 15,926 | global route | 279.9 | 50.6 | 502.3 | 18.7 | One, stopped in the first pass of detailed routing |
+| `pyl_rx_unpacker` | 17,027, 0 | 14,599 | clock tree | 548.3 | 54.9 | 740.2 | 20.1 | Three. Two failed pin placement (4,504 pins on a 40% and a 20% core), the third was stopped in global routing. |
 
 `make gatesim` (outside CI) ran two instances of the synthesized netlist of
 `make synth` back to back in Icarus, with the ASAP7 cell models and the
 project's macro models, every flop starting at X. Every control output was
 known from reset on, and 300 messages each way at x8, with a change to x2 and
-back, were delivered and checked by the bench (2,292 cycles, PASS). The run
-uses zero delays on the netlist before placement.
+back, were delivered and checked by the bench (2,292 cycles, PASS, 705 s). The
+run uses zero delays on the netlist before placement.
 
 ## Known issues
 
 The known issues are listed, each with its reason, in section 6 of
-`doc/verification_plan.rst`. In short: the packer's layout misses its output
-budget and the layouts of several units are not finished, the proofs at the
-shipped size are bounded, the clock-enable margin is 1.0% of unit-cycles, the
-minimum input delay between units pads hold more than needed, and the
-gate-level run covers one test on the netlist before placement.
+`doc/verification_plan.rst`. In short: five of the eleven unit layouts are not
+finished, hold between units rests on the driver's clock-to-output delay, the
+proofs at the shipped size are bounded, the clock-enable margin is 1.0% of
+unit-cycles, the 5,000-message goodput run is a small sample, the NAK at offset
+64 is checked only in the tracker's unit bench, the mutant table is two-thirds
+control faults, and the gate-level run covers one test on the netlist before
+placement.
