@@ -138,8 +138,10 @@ The findings are listed in the table below.
        the peer entered standby, and the flit is lost.
      - Medium
      - The PHY parks a receiver only while the peer's transmitter is in
-       electrical idle, and the PHY model implements the rule (section 8.5).
-     - ``top/wake_w20``, ``top/wake_w100``, ``top/wake_w400``
+       electrical idle (section 8.5).
+     - ``top/wake_w20``, ``top/wake_w100``, ``top/wake_w400`` for the wake
+       bound only. The PHY model never parks a receiver, so no run transmits
+       into a parked one.
    * - 16
      - The initiator of a widening sends its request before its own new lanes
        are ready, so the responder's wide flits are lost for up to the
@@ -241,7 +243,7 @@ can be laid out and timed alone. The findings are listed in the table below.
        (1,800 ps), with 300 ps for the wire.
      - ``make elab`` (no unit output with a combinational path from a unit
        input), the crossings section of ``make synth``, and ``make pnr``,
-       which does not yet pass for every unit (section 3)
+       which does not yet pass for every unit (see 3 Status)
    * - 23
      - Registered link-control fields go stale while the link controller's
        clock is off, because the tracker's ACK, NAK and credit are levels. A
@@ -298,8 +300,9 @@ can be laid out and timed alone. The findings are listed in the table below.
      - Medium
      - They cancel the entry, and a wake event after the request is kept until
        the acknowledge (section 8.5).
-     - ``unit/pwr_mgr/pwr_standby_race`` for a transmit beat at the expiry.
-       A ``CTRL.WAKE`` write in that window is not tested.
+     - ``unit/pwr_mgr/pwr_standby_race`` for a transmit beat at the expiry,
+       ``top/standby_wake_race`` and ``top/standby_wake_race_i40`` for a
+       ``CTRL.WAKE`` write on every cycle of the window
    * - 29
      - The clock enables moved to the top level, but the testbench read them
        at the manager's old output, which would understate the figure.
@@ -368,6 +371,6 @@ release.
 The other runs are outside CI. The crossings section of ``make synth`` (row 22)
 finds no path through a unit. ``make pnr`` (row 22) does not yet pass for
 every unit. The Murphi model ``model/init.m`` (row 18) passes in
-``make model``. Rows 11, 28 and 30 are covered only in part, as stated above.
+``make model``. Rows 11 and 15 are covered only in part, as stated above.
 What remains open is in the Poissy-LL Verification Plan, section 6 (Known
 issues).
