@@ -207,10 +207,11 @@ bad ``TKEEP`` is dropped whole and counted once with the message it belongs to.
 ----------------
 
 ``TUSER[4]`` (abort) is set on a beat that ends a message cut short by a link
-restart (section 8.3). Such a beat has ``TKEEP`` all zeros, ``TLAST`` set and
-no start mark, and it carries no slot. The messages that the restart did not
-touch are delivered unchanged. The receive port holds ``TVALID`` and the beat
-stable until ``TREADY``.
+restart (section 8.3) or by a first-message offset that disagrees with the
+parse (section 12). Such a beat has ``TKEEP`` all zeros, ``TLAST`` set and
+no start mark, and it carries no slot. Every other message is delivered
+unchanged. The receive port holds ``TVALID`` and the beat stable until
+``TREADY``.
 
 4 Flit format
 =============
@@ -677,7 +678,8 @@ Between the expiry of the idle count and the electrical-idle request, a wake
 event, a received flit or the start of a width change cancels the entry, and
 the count starts again once the idle condition holds. A wake event after the
 request is kept until the PHY acknowledges electrical idle, and the end then
-wakes at once. A woken end releases electrical idle and sends nothing until
+wakes at once, releasing the request no later than two cycles after the
+acknowledge rises. A woken end releases electrical idle and sends nothing until
 the cycle after the PHY drops the acknowledge. The PHY drops the acknowledge
 only when the lanes can carry a flit to the peer's receiver, so its wake time
 is end to end.
