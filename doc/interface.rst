@@ -473,7 +473,9 @@ flit when no payload flit leaves in the next flit time.
 
 The sender retransmits a flit once per NAK received for it, ahead of new flits,
 oldest first. A NAK for a flit already waiting for retransmission merges with
-it. A NAK for a sequence number that is not unacknowledged is ignored.
+it. The NAKed flit starts within d + 2 flit starts at the encoder, where d is
+the number of unacknowledged flits older than it, provided no other NAK,
+replay timeout or retrain replay arrives while it waits. A NAK for a sequence number that is not unacknowledged is ignored.
 
 7.5 Replay timeout
 ------------------

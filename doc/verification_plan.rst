@@ -83,7 +83,7 @@ The benches are listed in the table below.
    * - ``dv/top``
      - Two instances through the PHY and channel model (delay, byte errors,
        flit corruption, exact injection, stuck lanes, lane-ready and wake
-       times, parking rule): traffic at every width, FEC correction,
+       times, receivers never parked): traffic at every width, FEC correction,
        backpressure, malformed messages, latency, reset of each end, register
        access, the four use cases, width changes, retrain, errors in
        retransmissions, standby and wake, standby under register polling,
@@ -112,7 +112,7 @@ test``. The values measured are in the README.
      - ``top/idle_power``
    * - Use case 2, standby entry
      - idle count plus 32 cycles
-     - ``top/idle_power``, ``top/idle_parked``, ``top/standby_poll``,
+     - ``top/idle_power``, ``top/standby_poll``,
        ``top/standby_replay``, ``top/standby_wake_race``
    * - Use case 2, first message after wake
      - 64 cycles plus the PHY wake time
@@ -360,7 +360,9 @@ Rows M10 and M14 left the table because the handshake changes removed their
 lines, and M31 and M32 were drawn for the same units to replace them. The
 statement of row M28 moved from line 570 to line 573 when lines were added
 above it, and since its text occurs four times in the file, its line number
-was updated to the same statement.
+was updated to the same statement. The statements of 24 other rows have
+moved as well. Each of their texts occurs once in its file, and the script
+finds the row by it.
 A run that fails, including by its cycle watchdog or an assertion, kills the
 mutant. A build error or a wall-clock limit is not a kill. One survivor is
 waived in ``dv/mutants_waived.txt`` with its reason.

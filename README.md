@@ -59,8 +59,8 @@ buffer asked for in the Poissy-LL requirements (Rx sequence tracker). A
 32-entry buffer covers the NAK round trip, but a lost flit's credit returns
 only 52 to 55 flit times after it was first sent, so a 32-entry pool would
 stall the sender about 20 flit times per lost flit, about 2% of goodput at the
-noisy-link error rates. The cost is eight more register-file macros (section
-7.3 of the interface specification).
+noisy-link error rates. The cost is eight more register-file macros (Poissy-LL Interface
+Specification, section 7.3).
 
 The specification is `doc/interface.rst`. `doc/design_review.rst` holds the
 faults found in the Poissy-LL architecture and in later changes with the tests that cover them,
@@ -70,7 +70,7 @@ benches, the corner cases and the known issues.
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-Yices and Bitwuzla, a C compiler (`cc`) and Python 3 with the `reedsolo`
+Yices and ABC, a C compiler (`cc`) and Python 3 with the `reedsolo`
 package. The test command is:
 
 ```
@@ -131,7 +131,7 @@ The table below gives the latest result of every make target.
 | `make coverage` | yes | 99.6% line/block, 99.2% branch, every cover point hit |
 | `make formal` | yes | Unbounded at the reduced size, bounded at the shipped size (above) |
 | `make mutants` | yes | 29 of 30 killed, one waived |
-| `make model` | no | Both Murphi models passed when last run (3,732,136 and 2,176,789 states, `doc/model_check.rst`), and they have not changed since |
+| `make model` | no | Both Murphi models passed when last run (3,732,136 and 2,176,789 states, Poissy-LL Model Check, section 3), and they have not changed since |
 | `make synth` | no | 170,327 cells, no failing path, no path through a unit (below) |
 | `make pnr` | no | 6 of 11 units clean, 5 not finished (below) |
 | `make gatesim` | no | PASS, two netlist instances, 300 messages each way with a width change |
