@@ -1945,6 +1945,282 @@ module tb_peer;
   endtask
 
   // ===========================================================================
+  // NAK at the largest offset
+  // ===========================================================================
+  localparam logic [11:0] REG_NAK_TIMEOUT  = 12'h020;
+  localparam int unsigned LONG_NAK_TIMEOUT = 4000;
+  localparam int unsigned WRAP_START       = 1000;
+
+  function automatic int unsigned peer_sent_after(logic [63:0] from_cycle, seq_t seq);
+    int unsigned count;
+    count = 0;
+    foreach (u_peer.peer_log[i])
+      if (u_peer.peer_log[i].start_cycle > from_cycle &&
+          u_peer.peer_log[i].hdr.ftype == FLIT_PAYLOAD && u_peer.peer_log[i].hdr.seq == seq)
+        count++;
+    return count;
+  endfunction
+
+  // Peer header with a NAK offset that the peer model never builds itself
+  function automatic void send_raw_nak(nak_t offset);
+    hdr_t hdr;
+    hdr = make_hdr(FLIT_CONTROL, u_peer.tx_last_new, u_peer.reported_ack, offset,
+                   u_peer.reported_credit, PMSG_NONE, slot_idx_t'(NO_FIRST), '0);
+    u_peer.raw_queue.push_back(build_flit(hdr, '0));
+  endfunction
+
+  // Every peer flit before first delivered, and its credit back
+  task automatic advance_peer_seq(seq_t first);
+    int unsigned gap;
+    gap = seq_dist(first, u_peer.tx_next);
+    for (int unsigned i = 0; i < gap; i++) send_to_peer(SLOTS);
+    drain();
+    if (u_peer.tx_next != first)
+      fail($sformatf("peer sequence at %0d, expected %0d", u_peer.tx_next, first));
+    `WAIT_UNTIL(u_peer.tx_credit() == CREDITS_INIT, 2000, "the credits of the delivered flits")
+  endtask
+
+  // Every DUT flit before first acknowledged
+  task automatic advance_dut_seq(seq_t first);
+    int unsigned gap;
+    int unsigned last_gap;
+    last_gap = SEQ_MOD;
+    forever begin
+      gap = seq_dist(first, u_peer.dut_wire_next);
+      if (gap == 0) break;
+      if (gap > last_gap) fail($sformatf("DUT sequence passed %0d while advancing", first));
+      last_gap = gap;
+      if (gap > 8) for (int unsigned i = 0; i < gap - 8; i++) send_to_dut(SLOTS);
+      else send_to_dut(SLOTS);
+      `WAIT_UNTIL(drained(), DRAIN_LIMIT, "delivery while advancing the sequence")
+    end
+    `WAIT_UNTIL(u_peer.reported_ack == seq_t'(first - 1'b1), 2000, "the ACK of the last flit")
+    wait_cycles(40);
+  endtask
+
+  // The DUT loses the first and last flit of a full window. Once the first is
+  // NAKed, a peer control flit shows the last, which the DUT must NAK at
+  // offset 64 with its ACK still before the first.
+  task automatic offset64_rx_episode(output string note);
+    seq_t        ack;
+    seq_t        first;
+    seq_t        last;
+    logic [63:0] start_at;
+    logic [63:0] release_at;
+    logic [63:0] shown_end;
+    logic [63:0] first_nak;
+    logic [63:0] last_nak;
+    hdr_t        hdr;
+    ack      = u_peer.tx_next - 1'b1;
+    first    = u_peer.tx_next;
+    last     = ack + seq_t'(WINDOW);
+    start_at = cycle;
+    if (u_peer.tx_credit() != CREDITS_INIT) fail("peer starts the window without 64 credits");
+
+    // Window of 64 peer flits, the first and last uncorrectable
+    u_peer.uncorrectable_payload(first);
+    u_peer.uncorrectable_payload(last);
+    u_peer.replay_hold = 1'b1;
+    for (int i = 0; i < WINDOW; i++) send_to_peer(SLOTS);
+    `WAIT_UNTIL(u_peer.tx_last_new == last && peer_sent_after(start_at, last) == 1, 4000,
+                $sformatf("peer flit %0d", last))
+    u_peer.report_now = 1'b1;
+    `WAIT_UNTIL(u_peer.dut_naks.exists(int'(last)), 1000,
+                $sformatf("a DUT NAK of flit %0d at offset 64 after ACK %0d", last, ack))
+    wait_cycles(100);
+
+    // Control flit that showed the last flit
+    shown_end = '0;
+    foreach (u_peer.peer_log[i])
+      if (shown_end == 0 && u_peer.peer_log[i].start_cycle > start_at &&
+          u_peer.peer_log[i].hdr.ftype == FLIT_CONTROL && u_peer.peer_log[i].hdr.seq == last)
+        shown_end = u_peer.peer_log[i].end_cycle;
+    if (shown_end == 0) fail($sformatf("no peer control flit with sequence %0d", last));
+
+    // DUT headers while the retransmissions are held
+    release_at = cycle;
+    first_nak  = '0;
+    last_nak   = '0;
+    foreach (u_peer.dut_log[i]) begin
+      hdr = u_peer.dut_log[i].hdr;
+      if (u_peer.dut_log[i].start_cycle <= start_at || hdr.ftype == FLIT_INIT) continue;
+      if (hdr.ack != ack) fail($sformatf("DUT ACK %0d with flit %0d missing", hdr.ack, first));
+      if (hdr.nak == 0) continue;
+      if (hdr.nak == 1 && first_nak == 0) first_nak = u_peer.dut_log[i].start_cycle;
+      else if (hdr.nak == nak_t'(WINDOW) && last_nak == 0)
+        last_nak = u_peer.dut_log[i].start_cycle;
+      else fail($sformatf("DUT header %s, only one NAK each of offsets 1 and 64 expected",
+                          u_peer.describe(hdr)));
+    end
+    if (first_nak == 0) fail($sformatf("DUT never NAKed flit %0d at offset 1", first));
+    if (last_nak == 0) fail($sformatf("DUT never NAKed flit %0d at offset 64", last));
+    if (last_nak < first_nak) fail("DUT NAKed the last flit of the window before the first");
+    if (last_nak < shown_end) fail("DUT NAKed the last flit before the control flit showed it");
+
+    // Retransmissions delivered in order
+    u_peer.replay_hold = 1'b0;
+    drain();
+    for (int unsigned d = 1; d <= WINDOW; d++) begin
+      seq_t seq;
+      seq = ack + seq_t'(d);
+      if (peer_sent_after(start_at, seq) != ((seq == first || seq == last) ? 2 : 1))
+        fail($sformatf("peer flit %0d sent %0d times", seq, peer_sent_after(start_at, seq)));
+    end
+    foreach (u_peer.dut_log[i])
+      if (u_peer.dut_log[i].start_cycle > release_at && u_peer.dut_log[i].hdr.ftype != FLIT_INIT &&
+          u_peer.dut_log[i].hdr.nak != 0)
+        fail($sformatf("DUT header %s after the retransmissions",
+                       u_peer.describe(u_peer.dut_log[i].hdr)));
+    note = $sformatf("ACK %0d NAK 64 (flit %0d) %0d cycles after the control flit", ack, last,
+                     last_nak - shown_end);
+  endtask
+
+  task automatic test_nak_offset64_rx();
+    string       note;
+    string       notes;
+    int unsigned good;
+    cfg_replay_timeout    = 4000;
+    u_peer.replay_timeout = 6000;
+    bring_up();
+    apb_write(REG_NAK_TIMEOUT, LONG_NAK_TIMEOUT);
+
+    // At link-up, then with the window across the wrap
+    offset64_rx_episode(notes);
+    advance_peer_seq(seq_t'(WRAP_START));
+    offset64_rx_episode(note);
+    notes = {notes, ", ", note};
+
+    good = 0;
+    foreach (u_peer.peer_log[i])
+      if (u_peer.peer_log[i].hdr.ftype == FLIT_PAYLOAD && !u_peer.peer_log[i].faulted) good++;
+    expect_counter(CNT_RX_PAYLOAD, good, good, "RX_PAYLOAD");
+    expect_counter(CNT_FEC_UNCORR, 4, 4, "FEC_UNCORR");
+    expect_counter(CNT_CRC_FAIL, 0, 0, "CRC_FAIL");
+    expect_counter(CNT_DUP, 0, 0, "DUP");
+    expect_counter(CNT_PROTO_DROP, 0, 0, "PROTO_DROP");
+    finish_test(notes);
+  endtask
+
+  // The DUT window is full, and the peer, which lost the first and last flit,
+  // NAKs at offsets past 64, then at 64, then the first flit
+  task automatic offset64_tx_episode(output string note);
+    int unsigned beyond[2] = '{WINDOW + 1, 127};
+    seq_t        ack;
+    seq_t        first;
+    seq_t        last;
+    logic [63:0] mark;
+    logic [63:0] nak_end;
+    hdr_t        hdr;
+    int          next_index;
+    ack   = u_peer.dut_wire_next - 1'b1;
+    first = u_peer.dut_wire_next;
+    last  = ack + seq_t'(WINDOW);
+    if (u_peer.rx_ack != ack || u_peer.reported_ack != ack)
+      fail($sformatf("peer ACK %0d, expected %0d", u_peer.rx_ack, ack));
+
+    // Full DUT window, the first and last flit lost
+    u_peer.nak_hold = 1'b1;
+    u_peer.discard_rx(first, 1);
+    u_peer.discard_rx(last, 1);
+    for (int i = 0; i < WINDOW + 4; i++) send_to_dut(SLOTS);
+    `WAIT_UNTIL(u_peer.dut_wire_next == seq_t'(last + 1'b1), 4000, "the DUT window to fill")
+    wait_cycles(100);
+    if (u_peer.dut_wire_next != seq_t'(last + 1'b1))
+      fail($sformatf("DUT sent new flit %0d beyond the full window", u_peer.dut_wire_next - 1));
+    if (u_peer.rx_ack != ack) fail($sformatf("peer ACK moved to %0d", u_peer.rx_ack));
+
+    // Offsets past the window name no unacknowledged flit
+    foreach (beyond[k]) begin
+      mark = cycle;
+      send_raw_nak(nak_t'(beyond[k]));
+      wait_cycles(NAK_REACTION + 100);
+      nak_end = '0;
+      foreach (u_peer.peer_log[i])
+        if (u_peer.peer_log[i].start_cycle > mark && u_peer.peer_log[i].hdr.ftype == FLIT_CONTROL &&
+            u_peer.peer_log[i].hdr.nak == nak_t'(beyond[k]) && u_peer.peer_log[i].hdr.ack == ack)
+          nak_end = u_peer.peer_log[i].end_cycle;
+      if (nak_end == 0) fail($sformatf("peer did not send NAK offset %0d", beyond[k]));
+      if (dut_flits_after(mark, cycle, FLIT_PAYLOAD, 1'b0) != 0)
+        fail($sformatf("DUT sent a payload flit after ACK %0d NAK %0d with the window full", ack,
+                       beyond[k]));
+    end
+
+    // Offset 64: the last flit goes again, first and alone
+    mark = cycle;
+    u_peer.send_nak(last);
+    `WAIT_UNTIL(dut_sent_count(last) >= 2, 1000, $sformatf("the retransmission of flit %0d", last))
+    wait_cycles(200);
+    nak_end = '0;
+    foreach (u_peer.peer_log[i])
+      if (nak_end == 0 && u_peer.peer_log[i].start_cycle > mark &&
+          u_peer.peer_log[i].hdr.ftype != FLIT_INIT && u_peer.peer_log[i].hdr.nak != 0) begin
+        hdr     = u_peer.peer_log[i].hdr;
+        nak_end = u_peer.peer_log[i].end_cycle;
+      end
+    if (nak_end == 0 || hdr.ack != ack || hdr.nak != nak_t'(WINDOW))
+      fail($sformatf("NAK header %s, expected ACK %0d NAK 64", u_peer.describe(hdr), ack));
+    next_index = -1;
+    foreach (u_peer.dut_log[i])
+      if (next_index < 0 && u_peer.dut_log[i].start_cycle > nak_end &&
+          u_peer.dut_log[i].hdr.ftype == FLIT_PAYLOAD)
+        next_index = i;
+    if (next_index < 0 || u_peer.dut_log[next_index].is_new ||
+        u_peer.dut_log[next_index].hdr.seq != last)
+      fail($sformatf("first DUT payload flit after ACK %0d NAK 64 is not flit %0d again", ack,
+                     last));
+    if (u_peer.dut_log[next_index].start_cycle - nak_end > NAK_REACTION)
+      fail($sformatf("retransmission of flit %0d started %0d cycles after the NAK", last,
+                     u_peer.dut_log[next_index].start_cycle - nak_end));
+    if (dut_flits_after(mark, cycle, FLIT_PAYLOAD, 1'b0) != 1)
+      fail($sformatf("%0d DUT payload flits after NAK 64, expected 1",
+                     dut_flits_after(mark, cycle, FLIT_PAYLOAD, 1'b0)));
+    note = $sformatf("ACK %0d NAK 64, flit %0d sent again %0d cycles later", ack, last,
+                     u_peer.dut_log[next_index].start_cycle - nak_end);
+
+    // The peer NAKs the first flit, and every flit is delivered in order
+    u_peer.nak_hold = 1'b0;
+    drain();
+    for (int unsigned d = 1; d <= WINDOW; d++) begin
+      seq_t seq;
+      seq = ack + seq_t'(d);
+      if (dut_sent_count(seq) != ((seq == first || seq == last) ? 2 : 1))
+        fail($sformatf("flit %0d sent %0d times", seq, dut_sent_count(seq)));
+    end
+  endtask
+
+  task automatic test_nak_offset64_tx();
+    string       note;
+    string       notes;
+    seq_t        ack;
+    logic [63:0] mark;
+    cfg_replay_timeout    = 4000;
+    cfg_credit_timeout    = 8000;
+    u_peer.replay_timeout = 6000;
+    bring_up();
+
+    // At link-up, then with the window across the wrap
+    offset64_tx_episode(notes);
+    advance_dut_seq(seq_t'(WRAP_START));
+    offset64_tx_episode(note);
+    notes = {notes, ", ", note};
+
+    // Nothing outstanding, so offset 64 names a flit not yet sent
+    ack = u_peer.dut_wire_next - 1'b1;
+    `WAIT_UNTIL(u_peer.reported_ack == ack, 2000, "the ACK of the last DUT flit")
+    mark = cycle;
+    send_raw_nak(nak_t'(WINDOW));
+    wait_cycles(NAK_REACTION + 100);
+    if (dut_flits_after(mark, cycle, FLIT_PAYLOAD, 1'b0) != 0)
+      fail($sformatf("DUT sent a payload flit after ACK %0d NAK 64 with nothing outstanding",
+                     ack));
+
+    expect_counter(CNT_TX_REPLAY, 4, 4, "TX_REPLAY");
+    expect_counter(CNT_REPLAY_TIMEOUT, 0, 0, "REPLAY_TIMEOUT");
+    expect_counter(CNT_PROTO_DROP, 0, 0, "PROTO_DROP");
+    finish_test(notes);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   bit setup_done;
@@ -2046,6 +2322,15 @@ module tb_peer;
       "replay_corrected": begin claimed = 1'b1; test_replay_corrected(); end
       "replay_discarded": begin claimed = 1'b1; test_replay_discarded(); end
       default:            ;
+    endcase
+  end
+
+  initial begin
+    wait (setup_done);
+    case (test_kind)
+      "nak_offset64_rx": begin claimed = 1'b1; test_nak_offset64_rx(); end
+      "nak_offset64_tx": begin claimed = 1'b1; test_nak_offset64_tx(); end
+      default:           ;
     endcase
   end
 
