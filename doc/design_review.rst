@@ -108,8 +108,8 @@ The findings are listed in the table below.
        flit waits a whole extra round trip.
      - Low
      - The NAK offset is 7 bits.
-     - ``unit/rx_tracker/trk_directed`` for the tracker only (see below the
-       table)
+     - ``peer/nak_offset64_rx``, ``peer/nak_offset64_tx``,
+       ``unit/rx_tracker/trk_directed``
    * - 12
      - With "the narrower wins" the losing end kept repeating its request and
        the link could settle wide.
@@ -156,17 +156,12 @@ The findings are listed in the table below.
        not count for the hold (section 10.1).
      - ``top/latency``
 
-Row 11 is covered in part. The directed part of ``unit/rx_tracker/trk_directed``
-fills the window across the sequence wrap and loses its first and last flit.
-Once the first flit is NAKed, with the ACK still just before it, the tracker
-presents the last flit of the window (ACK + 64) as its NAK, and the bench
-compares it with its model. The tracker gives the NAK as a sequence number,
-and no test builds or checks a header that carries offset 64. The 7-bit field
-is therefore not exercised at that value in the link controller, nor at the
-sender that decodes it. The peer runs NAK at offsets 1 and 3 only
-(``peer/seq_wrap``, ``peer/nak_wrap``, ``peer/ack_nak_header``), and
-``unit/rx_tracker/trk_window_full`` is random, with no check or cover point for
-offset 64.
+Row 11 is covered at both ends of the link. In ``peer/nak_offset64_rx`` the
+DUT must NAK the last flit of a full receive window at offset 64 while its ACK
+stays before a lost first flit. In ``peer/nak_offset64_tx`` the DUT must send
+again exactly the flit that a peer header names at offset 64, and ignore
+offsets 65 and 127. Both runs place the window once from ACK 1023 and once
+across the sequence wrap.
 
 The model check of bring-up and width negotiation, and the design of the
 width negotiation, found the faults below in the first written specification.

@@ -79,7 +79,8 @@ The benches are listed in the table below.
      - One instance against the flit-level reference peer: link-up, NAK,
        replay timeout, retrain, duplicates, window, sequence wrap, tail loss,
        miscorrection, errors in retransmissions, credit hold and credit
-       request, peer reset, and the directed cases of the model check
+       request, peer reset, NAK at offset 64 each way, and the directed cases
+       of the model check
    * - ``dv/top``
      - Two instances through the PHY and channel model (delay, byte errors,
        flit corruption, exact injection, stuck lanes, lane-ready and wake
@@ -201,6 +202,21 @@ reference peer, the scoreboard or the channel model.
        window is filled to 64 flits behind a lost flit 1020 with its
        retransmission held, so the DUT holds 63 flits across the wrap, keeps
        ACK 1019 and NAKs only 1020. Every message arrives once and in order.
+   * -
+     - ``peer/nak_offset64_rx``
+     - The peer fills the DUT receive window with 64 flits whose first and
+       last are uncorrectable, from ACK 1023 and again from ACK 999 across the
+       wrap, and a peer control flit then shows the last one. The DUT keeps its
+       ACK, NAKs the first flit at offset 1 and then the last at offset 64,
+       each once, and delivers every message once and in order after the
+       retransmissions.
+   * -
+     - ``peer/nak_offset64_tx``
+     - The DUT window is full at the same two points, with its first and last
+       flit lost at the peer. Peer headers with NAK offsets 65 and 127 cause no
+       retransmission. Offset 64 makes the DUT send the last flit again, first
+       and alone, within 32 cycles, and every flit is then delivered once and
+       in order. Offset 64 with nothing outstanding is ignored.
    * - An error in the retransmitted flit
      - ``peer/replay_corrected``
      - The retransmission of a lost peer flit carries one symbol error in each
@@ -419,10 +435,6 @@ Each open issue is listed below with its reason. The list is kept equal to
      - ``make gatesim`` runs one test on the Yosys netlist of ``make synth``
        with zero delays, before placement and buffering. The encoder's running
        CRC and check sums are reset so that the run from X stays known.
-   * - NAK at offset 64
-     - Only the directed part of ``unit/rx_tracker/trk_directed`` reaches a NAK
-       at 64 flits past the ACK. No peer or top-level run sends or checks a
-       header with that offset (design review row 11).
    * - Mutant table
      - The draw took two control lines and one data line in every unit, so the
        table holds 20 control and 10 data faults where half of each was asked
