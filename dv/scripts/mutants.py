@@ -115,7 +115,7 @@ def draw(args):
     with open(TABLE, "a" if rows else "w") as table:
         if not rows:
             table.write(HEADER)
-        for unit in units:
+        for index, unit in enumerate(units):
             files, bench = UNITS[unit]
             pool = [c for f in files if (ROOT / f).exists() for c in candidates(f)]
             pool = [c for c in pool if (c[0], str(c[1])) not in taken]
