@@ -10,19 +10,51 @@ run: applies each row to a copy of rtl/ under build/mutants, builds the row's
 bench against the copy and runs the test the table names for it, or every line
 of the bench's tests.txt for a row whose test is still '-'. A row is killed
 when a run fails or its watchdog fires. A build error or a wall-clock limit is
-not a kill. Only rows of the units given on the command line are run."""
+not a kill. Only rows of the units given on the command line are run, or the
+rows given with --only.
+
+A waived row is not simulated. Its mutated module is proved equivalent to the
+original with Yosys instead, and the waiver holds only when that proof passes
+within the time limit."""
 
 import argparse
 import concurrent.futures as futures
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants.tsv"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\tbench\ttest\n"
+FILELIST = "rtl/pyl_link.f"
+PROOF_METHOD = "yosys equiv_struct and equiv_induct"
+PROOF_CPU_LIMIT = 300
+PROOF_WALL_LIMIT = 1800
+
+# Registers are matched by name, structurally equal logic is paired and every
+# pair, output and register is then shown equal by induction from equal state.
+PROOF_SCRIPT = """\
+read_slang -DSYNTHESIS -I{gold}/rtl {gold_files} --top {top}
+prep -flatten -top {top}
+rename {top} gold
+design -stash gold
+read_slang -DSYNTHESIS -I{gate}/rtl {gate_files} --top {top}
+prep -flatten -top {top}
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+memory_map
+async2sync
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_struct -icells
+equiv_induct
+equiv_status -assert
+"""
 
 # Unit, its files and the bench whose tests must catch its faults
 UNITS = {
@@ -131,7 +163,30 @@ def draw(args):
                 next_id += 1
 
 
-def run_one(row, timeout):
+def prove(work, path):
+    sources = [line for line in (ROOT / FILELIST).read_text().split() if not line.startswith("+")]
+    script = PROOF_SCRIPT.format(top=pathlib.Path(path).stem, gold=ROOT, gate=work,
+                                 gold_files=" ".join(str(ROOT / f) for f in sources),
+                                 gate_files=" ".join(str(work / f) for f in sources))
+    (work / "equiv.ys").write_text(script)
+    if not shutil.which("yosys"):
+        return "error", "yosys not found"
+
+    # The limit is on processor time, so a loaded machine does not fail the proof
+    cmd = ["bash", "-c", f"ulimit -S -t {PROOF_CPU_LIMIT} && exec yosys -q -l equiv.log -s equiv.ys"]
+    try:
+        result = subprocess.run(cmd, cwd=work, capture_output=True, text=True, timeout=PROOF_WALL_LIMIT)
+    except subprocess.TimeoutExpired:
+        return "error", f"equivalence undecided after {PROOF_WALL_LIMIT} s wall clock"
+    if result.returncode in (-signal.SIGXCPU, 128 + signal.SIGXCPU):
+        return "error", f"equivalence undecided after {PROOF_CPU_LIMIT} s of processor time"
+    log = (work / "equiv.log").read_text() if (work / "equiv.log").exists() else ""
+    if result.returncode != 0 or "Equivalence successfully proven!" not in log:
+        return "error", f"not proved equivalent, see {work.relative_to(ROOT)}/equiv.log"
+    return "equivalent", f"(proved by {PROOF_METHOD})"
+
+
+def run_one(row, args, waived):
     ident, unit, path, number, kind, old, new, bench, test = row
     work = ROOT / "build" / "mutants" / ident
     shutil.rmtree(work, ignore_errors=True)
@@ -149,8 +204,12 @@ def run_one(row, timeout):
         index = found[0]
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("".join(lines))
+    if ident in waived:
+        return (ident, *prove(work, path))
     cmd = [sys.executable, str(work / "dv" / "scripts" / "run_tests.py"), "--build",
-           f"build/mutants/{ident}/build", "--timeout", str(timeout), bench]
+           f"build/mutants/{ident}/build", "--timeout", str(args.timeout), bench]
+    if args.build_jobs:
+        cmd += ["--jobs", str(args.build_jobs)]
     if test != "-":
         cmd += ["--only", test]
     # The copy's runner resolves paths from the copy's root
@@ -180,19 +239,25 @@ def read_waived():
 
 def run(args):
     rows = [r for r in read_table() if not args.units or r[1] in args.units]
+    if args.only:
+        rows = [r for r in rows if r[0] in args.only]
+        missing = set(args.only) - {r[0] for r in rows}
+        if missing:
+            print(f"mutants: no row {' '.join(sorted(missing))}")
+            return 1
     waived = read_waived()
     if len(waived) > 2:
         print(f"mutants: {len(waived)} waivers, at most 2 are allowed")
         return 1
-    survivors = errors = 0
+    survivors = equivalent = errors = 0
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, verdict, detail in pool.map(lambda r: run_one(r, args.timeout), rows):
-            if verdict == "survived" and ident in waived:
-                verdict, detail = "waived", waived[ident]
+        for ident, verdict, detail in pool.map(lambda r: run_one(r, args, waived), rows):
             print(f"{ident} {verdict} {detail}".rstrip())
             survivors += verdict == "survived"
+            equivalent += verdict == "equivalent"
             errors += verdict in ("error", "gone")
-    print(f"mutants: {len(rows)} run, {survivors} survived, {errors} not built")
+    print(f"mutants: {len(rows)} run, {survivors} survived, {equivalent} proved equivalent, "
+          f"{errors} not built or not proved")
     return 1 if survivors or errors else 0
 
 
@@ -204,6 +269,8 @@ def main():
     parser.add_argument("--per-unit", type=int, default=3)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--build-jobs", type=int, default=0, help="jobs of each row's build and runs")
+    parser.add_argument("--only", action="append", default=[], help="run only this row id")
     args = parser.parse_intermixed_args()
     return draw(args) if args.action == "draw" else run(args)
 
