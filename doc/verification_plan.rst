@@ -362,8 +362,18 @@ statement of row M28 moved from line 570 to line 573 when lines were added
 above it, and since its text occurs four times in the file, its line number
 was updated to the same statement.
 A run that fails, including by its cycle watchdog or an assertion, kills the
-mutant. A build error or a wall-clock limit is not a kill. One survivor is
-waived in ``dv/mutants_waived.txt`` with its reason.
+mutant. A build error or a wall-clock limit is not a kill.
+
+A row listed in ``dv/mutants_waived.txt`` is not simulated. Its mutated module
+is proved equivalent to the original with Yosys instead (``equiv_make``,
+``equiv_struct`` and ``equiv_induct``). Registers are paired by name, and the
+proof shows that every output and register of the two copies stays equal once
+their state is equal. The waiver holds only when the proof passes within
+300 s of processor time, and a failed or undecided proof fails
+``make mutants``. Row M03 is the one waived row. It changes the default of
+``last`` in the packer's slot walk from 0 to 1, and that default is overwritten
+before every read. Its proof passed in 44 s of processor time on one core. A
+single row can be run with ``dv/scripts/mutants.py run --only M03``.
 
 6 Known issues
 ==============
