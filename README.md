@@ -116,8 +116,11 @@ waits. `make formal-deep`, outside CI, reaches a sequence wrap with the window
 full at cycle 66 of the reduced size.
 
 `make mutants` kills 29 of the 30 deliberate one-line faults of
-`dv/mutants.tsv`, each by the test its row names. The survivor is waived as
-equivalent, with its reason, in `dv/mutants_waived.txt`.
+`dv/mutants.tsv`, each by the test its row names. The remaining row (M03, a
+default value that the packer overwrites before every read) is listed in
+`dv/mutants_waived.txt`, and `make mutants` proves it equivalent to the
+original design with Yosys (`equiv_struct` and `equiv_induct`) instead of
+simulating it. The proof must pass within 300 s of processor time.
 
 ## Sign-off runs
 
@@ -130,7 +133,7 @@ The table below gives the latest result of every make target.
 | `make test` | yes | 141 runs pass, none listed as a known failure |
 | `make coverage` | yes | 99.6% line/block, 99.2% branch, every cover point hit |
 | `make formal` | yes | Unbounded at the reduced size, bounded at the shipped size (above) |
-| `make mutants` | yes | 29 of 30 killed, one waived |
+| `make mutants` | yes | 29 of 30 killed, one proved equivalent |
 | `make model` | no | Both Murphi models passed when last run (3,732,136 and 2,176,789 states, Poissy-LL Model Check, section 3), and they have not changed since |
 | `make synth` | no | 170,327 cells, no failing path, no path through a unit (below) |
 | `make pnr` | no | 6 of 11 units clean, 5 not finished (below) |
