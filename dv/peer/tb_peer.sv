@@ -50,15 +50,16 @@ module tb_peer;
   localparam int unsigned IRQ_PROTO_ERR      = 4;
 
   // Assumed reaction bounds, in cycles at x8
-  localparam int unsigned NAK_REACTION       = 32;
   localparam int unsigned ACK_REACTION       = int'(DEF_ACK_CYCLES) + 16;
   localparam int unsigned TIMER_SLACK        = 48;
 
-  // A retransmission that starts on the wire up to 12 cycles after the end of
-  // an ACK header was started before the ACK took effect: 6 cycles to the CRC
-  // verdict, 5 on the transmit path and 1 for the header fields
+  // Fixed part of the ACK bound. A flit handed to the encoder just before an
+  // ACK or NAK took effect can still start one flit time after it.
   localparam int unsigned ACK_SETTLE         = 8;
-  localparam int unsigned WIDTH_REACTION     = 200;
+
+  // Flit time and widths
+  localparam int unsigned X8_FLIT_CYCLES     = FLIT_BYTES / (LANE_W / 8 * 8);
+  localparam int unsigned WIDTH_WINDOW_FLITS = 50;
 
   // Reset values of the timers
   localparam int unsigned QUIET_CYCLES       = 512;
@@ -214,6 +215,55 @@ module tb_peer;
     seq_t diff;
     diff = to - from;
     return int'(diff);
+  endfunction
+
+  // ===========================================================================
+  // Bounds at the link width
+  // ===========================================================================
+  function automatic int unsigned flit_cycles();
+    return FLIT_BYTES / (LANE_W / 8 * link_lanes);
+  endfunction
+
+  // The flit handed to the encoder before the NAK took effect, then the
+  // retransmission in the next flit time
+  function automatic int unsigned nak_reaction();
+    return ACK_SETTLE + 2 * flit_cycles();
+  endfunction
+
+  // A header driven by a cycle timer can wait for the control-flit decision,
+  // for a header taken by another NAK and for the flit ahead of it on the
+  // wire, one flit time each. TIMER_SLACK holds the x8 share of these.
+  function automatic int unsigned timer_slack();
+    return TIMER_SLACK + 3 * (flit_cycles() - X8_FLIT_CYCLES);
+  endfunction
+
+  // A header can be built up to one flit time before it starts on the wire,
+  // so a timer measured between wire starts can look short. At x8 the few
+  // cycles from the header to the timer start cover this.
+  function automatic int unsigned timer_early();
+    return flit_cycles() - X8_FLIT_CYCLES;
+  endfunction
+
+  // Time for the DUT to act on a few peer power messages, which go one per header
+  function automatic int unsigned width_window();
+    return WIDTH_WINDOW_FLITS * flit_cycles();
+  endfunction
+
+  function automatic logic [31:0] ctrl_width(int unsigned lanes);
+    return (lanes == 2) ? 32'h0000_0000 : (lanes == 4) ? 32'h0000_0001 : 32'h0000_0002;
+  endfunction
+
+  // Width request and acknowledge codes of the power message table
+  function automatic logic [PMSG_W-1:0] width_code(bit is_ack, bit tag, int unsigned lanes);
+    int unsigned base;
+    base = tag ? (is_ack ? 13 : 10) : (is_ack ? 5 : 1);
+    return PMSG_W'(base + ((lanes == 8) ? 0 : (lanes == 4) ? 1 : 2));
+  endfunction
+
+  function automatic int unsigned third_width(int unsigned first, int unsigned second);
+    for (int unsigned lanes = 2; lanes <= 8; lanes *= 2)
+      if (lanes != first && lanes != second) return lanes;
+    return 0;
   endfunction
 
   // Waits on a condition with a cycle limit
@@ -511,8 +561,7 @@ module tb_peer;
     logic [APB_DATA_W-1:0] id;
     apb_read(REG_ID, id);
     if (id != 32'h504c_4c01) fail($sformatf("ID register reads %h", id));
-    apb_write(REG_CTRL, (link_lanes == 2) ? 32'h0000_0000 : (link_lanes == 4) ? 32'h0000_0001 :
-              32'h0000_0002);
+    apb_write(REG_CTRL, ctrl_width(link_lanes));
     apb_write(REG_IRQ_ENABLE, 32'h0000_007f);
     if (cfg_replay_timeout != 0) apb_write(REG_REPLAY_TIMEOUT, cfg_replay_timeout);
     if (cfg_credit_timeout != 0) apb_write(REG_CREDIT_TIMEOUT, cfg_credit_timeout);
@@ -578,11 +627,11 @@ module tb_peer;
     late_inits = dut_flits_after(up_at, cycle, FLIT_INIT, 1'b0);
     if (late_inits != 0) fail($sformatf("%0d init flits after link-up", late_inits));
 
-    // The acknowledged width is in force on an idle link
+    // The configured width is in force on an idle link
     apb_read(REG_STATUS, status);
-    if (status[5:4] != WIDTH_X8)
-      fail($sformatf("transmit width %0d, not x8, 3000 cycles after ACK_X8 (status %h)",
-                     status[5:4], status));
+    if (status[5:4] != ctrl_width(link_lanes))
+      fail($sformatf("transmit width %0d, not x%0d, 3000 cycles after link-up (status %h)",
+                     status[5:4], link_lanes, status));
     finish_test($sformatf("%0d init flits before link-up", u_peer.dut_init_count));
   endtask
 
@@ -645,8 +694,9 @@ module tb_peer;
     if (replay_start < nak_end)
       fail($sformatf("flit %0d retransmitted at cycle %0d before the NAK at %0d", target,
                      replay_start, nak_end));
-    if (replay_start - nak_end > NAK_REACTION)
-      fail($sformatf("retransmission started %0d cycles after the NAK", replay_start - nak_end));
+    if (replay_start - nak_end > nak_reaction())
+      fail($sformatf("retransmission started %0d cycles after the NAK, bound %0d at x%0d",
+                     replay_start - nak_end, nak_reaction(), link_lanes));
     between = dut_flits_after(nak_end, replay_start - 1, FLIT_PAYLOAD, 1'b1);
     finish_test($sformatf("retransmission %0d cycles after the NAK, %0d new flits between",
                           replay_start - nak_end, between));
@@ -1131,18 +1181,34 @@ module tb_peer;
       end
   endfunction
 
-  // Both transmitters at x8 after link-up
-  task automatic settle_x8();
+  // Both transmitters at the configured width after link-up
+  task automatic settle_width();
     logic [APB_DATA_W-1:0] status;
     logic [63:0]           start;
     start = cycle;
     forever begin
       apb_read(REG_STATUS, status);
-      if (status[5:4] == WIDTH_X8 && !status[STATUS_WIDTH_BUSY]) break;
-      if (cycle - start > 2000) fail($sformatf("DUT not at x8 after link-up (status %h)", status));
+      if (status[5:4] == ctrl_width(link_lanes) && !status[STATUS_WIDTH_BUSY]) break;
+      if (cycle - start > 2000)
+        fail($sformatf("DUT not at x%0d after link-up (status %h)", link_lanes, status));
       wait_cycles(8);
     end
   endtask
+
+  // A new DUT width request toggles the tag of the last one, and the first
+  // after link-up carries tag 0
+  function automatic bit next_request_tag();
+    logic [PMSG_W-1:0] codes[$];
+    logic [63:0]       ends[$];
+    bit                tag;
+    tag = 1'b0;
+    dut_pmsgs(u_peer.up_cycle, codes, ends);
+    foreach (codes[i])
+      for (int unsigned lanes = 2; lanes <= 8; lanes *= 2)
+        if (codes[i] == width_code(1'b0, 1'b0, lanes)) tag = 1'b1;
+        else if (codes[i] == width_code(1'b0, 1'b1, lanes)) tag = 1'b0;
+    return tag;
+  endfunction
 
   task automatic expect_width(int unsigned lanes, bit busy, string what);
     logic [APB_DATA_W-1:0] status;
@@ -1267,7 +1333,7 @@ module tb_peer;
           u_peer.dut_log[i].hdr.ftype != FLIT_PAYLOAD ||
           seq_dist(u_peer.dut_log[i].hdr.seq, first) > seq_dist(last, first))
         continue;
-      if (u_peer.dut_log[i].start_cycle > ack_end + ACK_SETTLE + 32 / link_lanes)
+      if (u_peer.dut_log[i].start_cycle > ack_end + ACK_SETTLE + flit_cycles())
         fail($sformatf("flit %0d retransmitted %0d cycles after the ACK that retired it",
                        u_peer.dut_log[i].hdr.seq, u_peer.dut_log[i].start_cycle - ack_end));
       raced = 1'b1;
@@ -1540,70 +1606,83 @@ module tb_peer;
     logic [63:0]       ends[$];
     int unsigned       changes;
     int unsigned       requests;
+    int unsigned       target;
+    int unsigned       third;
+    bit                tag;
     cfg_width_timeout = 300;
     bring_up();
-    settle_x8();
+    settle_width();
+    target = (link_lanes == 2) ? 4 : link_lanes / 2;
+    third  = third_width(link_lanes, target);
+
+    // At x2 the width is already in force at link-up, so a request there is optional
     dut_pmsgs(0, codes, ends);
-    if (codes.size() == 0 || codes[0] != PMSG_REQ_X8)
-      fail("first DUT width request after link-up is not REQ_X8 with tag 0");
+    if (codes.size() == 0 ? link_lanes != 2 : codes[0] != width_code(1'b0, 1'b0, link_lanes))
+      fail($sformatf("first DUT width request after link-up is not REQ_X%0d with tag 0",
+                     link_lanes));
+    tag = next_request_tag();
     read_counter(CNT_WIDTH_CHANGE, changes);
 
     // Acknowledges with no request outstanding
     mark = cycle;
-    u_peer.send_pmsg(PMSG_ACK_X4);
-    u_peer.send_pmsg(PMSG_ACK1_X4);
-    u_peer.send_pmsg(PMSG_ACK1_X2);
-    wait_cycles(WIDTH_REACTION);
+    u_peer.send_pmsg(width_code(1'b1, 1'b0, target));
+    u_peer.send_pmsg(width_code(1'b1, 1'b1, target));
+    u_peer.send_pmsg(width_code(1'b1, 1'b1, third));
+    wait_cycles(width_window());
     some_traffic();
-    if (dut_flits_at_other_width(mark, cycle, 8) != 0)
+    if (dut_flits_at_other_width(mark, cycle, link_lanes) != 0)
       fail("DUT changed width on an acknowledge with no request outstanding");
-    expect_width(8, 1'b0, "acknowledges with no request");
+    expect_width(link_lanes, 1'b0, "acknowledges with no request");
 
-    // Request x4, answered with the wrong tag or width
+    // Request of the target width, answered with the wrong tag or width
     u_peer.width_hold = 1'b1;
     mark = cycle;
-    apb_write(REG_CTRL, 32'h0000_0001);
+    apb_write(REG_CTRL, ctrl_width(target));
     `WAIT_UNTIL(u_peer.held_requests.size() > 0, 2000, "the DUT width request")
-    if (u_peer.held_requests[0] != PMSG_REQ1_X4)
-      fail($sformatf("DUT width request code %0d, expected REQ1_X4 (11)",
-                     u_peer.held_requests[0]));
+    if (u_peer.held_requests[0] != width_code(1'b0, tag, target))
+      fail($sformatf("DUT width request code %0d, expected %0d (x%0d, tag %0b)",
+                     u_peer.held_requests[0], width_code(1'b0, tag, target), target, tag));
     held_at = cycle;
-    u_peer.send_pmsg(PMSG_ACK_X4);
-    u_peer.send_pmsg(PMSG_ACK1_X2);
-    u_peer.send_pmsg(PMSG_ACK1_X8);
-    wait_cycles(2 * 300);
+    u_peer.send_pmsg(width_code(1'b1, !tag, target));
+    u_peer.send_pmsg(width_code(1'b1, tag, third));
+    u_peer.send_pmsg(width_code(1'b1, tag, link_lanes));
+    wait_cycles(2 * cfg_width_timeout);
     some_traffic();
-    if (dut_flits_at_other_width(mark, cycle, 8) != 0)
+    if (dut_flits_at_other_width(mark, cycle, link_lanes) != 0)
       fail("DUT changed width on an acknowledge with the wrong tag or width");
-    expect_width(8, 1'b1, "acknowledges with the wrong tag or width");
+    expect_width(link_lanes, 1'b1, "acknowledges with the wrong tag or width");
     requests = u_peer.held_requests.size();
     foreach (u_peer.held_requests[i])
-      if (u_peer.held_requests[i] != PMSG_REQ1_X4)
+      if (u_peer.held_requests[i] != width_code(1'b0, tag, target))
         fail($sformatf("DUT repeated its request with code %0d", u_peer.held_requests[i]));
     if (requests < 2) fail("DUT did not repeat its request after the width timeout");
 
     // Matching acknowledge
     mark = cycle;
     u_peer.release_width_answers();
-    `WAIT_UNTIL(u_peer.dut_wire_lanes == 4 && u_peer.tx_lanes == 4, 2000, "the switch to x4")
+    `WAIT_UNTIL(u_peer.dut_wire_lanes == target && u_peer.tx_lanes == target, 2000,
+                $sformatf("the switch to x%0d", target))
     some_traffic();
-    expect_width(4, 1'b0, "matching acknowledge");
+    expect_width(target, 1'b0, "matching acknowledge");
     expect_counter(CNT_WIDTH_CHANGE, changes + 1, changes + 1, "WIDTH_CHANGE");
 
     // Acknowledges after the request completed
     mark = cycle;
-    u_peer.send_pmsg(PMSG_ACK1_X4);
-    u_peer.send_pmsg(PMSG_ACK_X8);
-    u_peer.send_pmsg(PMSG_ACK1_X8);
-    wait_cycles(WIDTH_REACTION);
+    u_peer.send_pmsg(width_code(1'b1, tag, target));
+    u_peer.send_pmsg(width_code(1'b1, 1'b0, link_lanes));
+    u_peer.send_pmsg(width_code(1'b1, 1'b1, link_lanes));
+    wait_cycles(width_window());
     some_traffic();
-    if (dut_flits_at_other_width(mark, cycle, 4) != 0)
+    if (dut_flits_at_other_width(mark, cycle, target) != 0)
       fail("DUT changed width on an acknowledge after its request completed");
-    expect_width(4, 1'b0, "acknowledges after completion");
+    expect_width(target, 1'b0, "acknowledges after completion");
     expect_counter(CNT_WIDTH_CHANGE, changes + 1, changes + 1, "WIDTH_CHANGE");
-    finish_test($sformatf("%0d DUT requests for x4 before the matching acknowledge", requests));
+    finish_test($sformatf("%0d DUT requests for x%0d before the matching acknowledge", requests,
+                          target));
   endtask
 
+  // The peer requests the narrowest width other than the link width and the
+  // DUT then the next wider one, so the late repeat is the narrower request
   task automatic test_width_repeat();
     logic [63:0]       mark;
     logic [PMSG_W-1:0] codes[$];
@@ -1611,68 +1690,81 @@ module tb_peer;
     int unsigned       changes;
     int unsigned       acks;
     int unsigned       requests;
+    int unsigned       peer_width;
+    int unsigned       dut_width;
+    bit                peer_tag;
+    bit                tag;
     cfg_width_timeout = 300;
     bring_up();
-    settle_x8();
+    settle_width();
+    peer_width = (link_lanes == 2) ? 4 : 2;
+    dut_width  = 2 * peer_width;
     read_counter(CNT_WIDTH_CHANGE, changes);
 
-    // Peer requests x2 with tag 0
+    // Peer request with tag 0
     mark = cycle;
-    u_peer.request_width(2);
-    `WAIT_UNTIL(u_peer.tx_lanes == 2 && u_peer.dut_wire_lanes == 2, 2000, "the switch to x2")
+    u_peer.request_width(peer_width);
+    peer_tag = u_peer.request_tag;
+    `WAIT_UNTIL(u_peer.tx_lanes == peer_width && u_peer.dut_wire_lanes == peer_width, 2000,
+                $sformatf("the switch to x%0d", peer_width))
     dut_pmsgs(mark, codes, ends);
-    if (codes.size() == 0 || codes[0] != PMSG_ACK_X2)
-      fail($sformatf("DUT answered REQ_X2 with code %0d, expected ACK_X2 (7)",
-                     codes.size() ? codes[0] : 0));
+    if (codes.size() == 0 || codes[0] != width_code(1'b1, peer_tag, peer_width))
+      fail($sformatf("DUT answered the x%0d request with code %0d, expected %0d", peer_width,
+                     codes.size() ? codes[0] : 0, width_code(1'b1, peer_tag, peer_width)));
     some_traffic();
-    expect_width(2, 1'b0, "peer request");
+    expect_width(peer_width, 1'b0, "peer request");
     expect_counter(CNT_WIDTH_CHANGE, changes + 1, changes + 1, "WIDTH_CHANGE");
 
     // Repeat of the answered request
     mark = cycle;
-    u_peer.send_pmsg(PMSG_REQ_X2);
-    wait_cycles(WIDTH_REACTION);
+    u_peer.send_pmsg(width_code(1'b0, peer_tag, peer_width));
+    wait_cycles(width_window());
     some_traffic();
     dut_pmsgs(mark, codes, ends);
-    if (codes.size() != 1 || codes[0] != PMSG_ACK_X2)
-      fail($sformatf("DUT sent %0d power messages after the repeat, expected one ACK_X2",
-                     codes.size()));
-    if (dut_flits_at_other_width(mark, cycle, 2) != 0)
+    if (codes.size() != 1 || codes[0] != width_code(1'b1, peer_tag, peer_width))
+      fail($sformatf("DUT sent %0d power messages after the repeat, expected one ACK of x%0d",
+                     codes.size(), peer_width));
+    if (dut_flits_at_other_width(mark, cycle, peer_width) != 0)
       fail("DUT changed width on the repeated request");
     expect_counter(CNT_WIDTH_CHANGE, changes + 1, changes + 1, "WIDTH_CHANGE");
 
-    // Late repeat while the DUT request for x4 is outstanding
+    // Late repeat while the DUT request is outstanding
+    tag = next_request_tag();
     u_peer.width_hold = 1'b1;
     mark = cycle;
-    apb_write(REG_CTRL, 32'h0000_0001);
+    apb_write(REG_CTRL, ctrl_width(dut_width));
     `WAIT_UNTIL(u_peer.held_requests.size() > 0, 2000, "the DUT width request")
-    if (u_peer.held_requests[0] != PMSG_REQ1_X4)
-      fail($sformatf("DUT width request code %0d, expected REQ1_X4 (11)",
-                     u_peer.held_requests[0]));
-    u_peer.send_pmsg(PMSG_REQ_X2);
-    wait_cycles(2 * 300);
+    if (u_peer.held_requests[0] != width_code(1'b0, tag, dut_width))
+      fail($sformatf("DUT width request code %0d, expected %0d (x%0d, tag %0b)",
+                     u_peer.held_requests[0], width_code(1'b0, tag, dut_width), dut_width, tag));
+    u_peer.send_pmsg(width_code(1'b0, peer_tag, peer_width));
+    wait_cycles(2 * cfg_width_timeout);
     some_traffic();
     dut_pmsgs(mark, codes, ends);
     acks     = 0;
     requests = 0;
     foreach (codes[i]) begin
-      if (codes[i] == PMSG_ACK_X2) acks++;
-      else if (codes[i] == PMSG_REQ1_X4) requests++;
-      else fail($sformatf("DUT sent power message %0d during its x4 request", codes[i]));
+      if (codes[i] == width_code(1'b1, peer_tag, peer_width)) acks++;
+      else if (codes[i] == width_code(1'b0, tag, dut_width)) requests++;
+      else fail($sformatf("DUT sent power message %0d during its x%0d request", codes[i],
+                          dut_width));
     end
     if (acks != 1) fail($sformatf("DUT acknowledged the late repeat %0d times", acks));
-    if (requests < 2) fail("DUT dropped its x4 request on the late repeat");
-    if (dut_flits_at_other_width(mark, cycle, 2) != 0)
+    if (requests < 2)
+      fail($sformatf("DUT dropped its x%0d request on the late repeat", dut_width));
+    if (dut_flits_at_other_width(mark, cycle, peer_width) != 0)
       fail("DUT changed width on the late repeat");
-    expect_width(2, 1'b1, "late repeat");
+    expect_width(peer_width, 1'b1, "late repeat");
 
-    // Peer answers the x4 request
+    // Peer answers the DUT request
     u_peer.release_width_answers();
-    `WAIT_UNTIL(u_peer.dut_wire_lanes == 4 && u_peer.tx_lanes == 4, 2000, "the switch to x4")
+    `WAIT_UNTIL(u_peer.dut_wire_lanes == dut_width && u_peer.tx_lanes == dut_width, 2000,
+                $sformatf("the switch to x%0d", dut_width))
     some_traffic();
-    expect_width(4, 1'b0, "x4 acknowledged");
+    expect_width(dut_width, 1'b0, $sformatf("x%0d acknowledged", dut_width));
     expect_counter(CNT_WIDTH_CHANGE, changes + 2, changes + 2, "WIDTH_CHANGE");
-    finish_test($sformatf("%0d DUT requests for x4 across the late repeat", requests));
+    finish_test($sformatf("%0d DUT requests for x%0d across the late repeat", requests,
+                          dut_width));
   endtask
 
   // ===========================================================================
@@ -1767,7 +1859,7 @@ module tb_peer;
       if (u_peer.dut_log[next_index].is_new || u_peer.dut_log[next_index].hdr.seq != named)
         fail($sformatf("first DUT payload flit after ACK %0d NAK %0d is flit %0d, not flit %0d again",
                        acked, offsets[k], u_peer.dut_log[next_index].hdr.seq, named));
-      if (u_peer.dut_log[next_index].start_cycle - nak_end > NAK_REACTION)
+      if (u_peer.dut_log[next_index].start_cycle - nak_end > nak_reaction())
         fail($sformatf("retransmission of flit %0d started %0d cycles after the NAK", named,
                        u_peer.dut_log[next_index].start_cycle - nak_end));
       for (int unsigned d = 0; d < 8; d++) begin
@@ -1927,9 +2019,10 @@ module tb_peer;
       if (starts.size() != 2)
         fail($sformatf("flit %0d NAKed %0d times, expected twice", lost[k], starts.size()));
       gap = starts[1] - starts[0];
-      if (gap < NAK_TIMEOUT || gap > NAK_TIMEOUT + TIMER_SLACK)
-        fail($sformatf("flit %0d NAKed again %0d cycles after its first NAK, NAK timeout %0d",
-                       lost[k], gap, NAK_TIMEOUT));
+      if (gap + timer_early() < NAK_TIMEOUT || gap > NAK_TIMEOUT + timer_slack())
+        fail($sformatf("flit %0d NAKed again %0d cycles after its first NAK, %0d to %0d at x%0d",
+                       lost[k], gap, NAK_TIMEOUT - timer_early(), NAK_TIMEOUT + timer_slack(),
+                       link_lanes));
       note = {note, $sformatf(" flit %0d NAKed again after %0d cycles;", lost[k], gap)};
     end
     if (u_peer.miscorrections != 1) fail("no miscorrecting pattern was injected");
