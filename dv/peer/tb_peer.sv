@@ -1989,10 +1989,14 @@ module tb_peer;
   // lost on the wire, recovered by the peer NAK timeout
   task automatic test_replay_discarded();
     localparam int unsigned NAK_TIMEOUT = 256;
+    localparam int unsigned DUT_LOSSES  = 2;
     seq_t        lost[2];
     seq_t        dut_target;
     logic [63:0] starts[$];
     int unsigned gap;
+    int unsigned copies;
+    int unsigned dropped;
+    hdr_t        hdr;
     string       note;
     cfg_replay_timeout    = 4000;
     u_peer.replay_timeout = 6000;
@@ -2004,7 +2008,7 @@ module tb_peer;
     u_peer.uncorrectable_payload(lost[0]);
     u_peer.drop_payload(lost[1]);
     u_peer.miscorrect_payload(lost[1]);
-    u_peer.discard_rx(dut_target, 2);
+    u_peer.discard_rx(dut_target, DUT_LOSSES);
     for (int i = 0; i < 10; i++) begin
       send_to_peer(MSG_MAX_SLOTS);
       send_to_dut(MSG_MAX_SLOTS);
@@ -2015,15 +2019,30 @@ module tb_peer;
     foreach (lost[k]) begin
       if (peer_sent(lost[k]) != 3)
         fail($sformatf("flit %0d sent %0d times, expected 3", lost[k], peer_sent(lost[k])));
+
+      // A NAK carried by a discarded copy of the DUT flit is lost with it,
+      // and the NAK timeout sends it again
       dut_nak_starts(lost[k], starts);
-      if (starts.size() != 2)
-        fail($sformatf("flit %0d NAKed %0d times, expected twice", lost[k], starts.size()));
-      gap = starts[1] - starts[0];
-      if (gap + timer_early() < NAK_TIMEOUT || gap > NAK_TIMEOUT + timer_slack())
-        fail($sformatf("flit %0d NAKed again %0d cycles after its first NAK, %0d to %0d at x%0d",
-                       lost[k], gap, NAK_TIMEOUT - timer_early(), NAK_TIMEOUT + timer_slack(),
-                       link_lanes));
-      note = {note, $sformatf(" flit %0d NAKed again after %0d cycles;", lost[k], gap)};
+      copies  = 0;
+      dropped = 0;
+      foreach (u_peer.dut_log[i]) begin
+        hdr = u_peer.dut_log[i].hdr;
+        if (hdr.ftype != FLIT_PAYLOAD || hdr.seq != dut_target) continue;
+        copies++;
+        if (copies <= DUT_LOSSES && hdr.nak != 0 && seq_t'(hdr.ack + hdr.nak) == lost[k])
+          dropped++;
+      end
+      if (starts.size() != 2 + dropped)
+        fail($sformatf("flit %0d NAKed %0d times with %0d NAKs lost, expected twice", lost[k],
+                       starts.size(), dropped));
+      for (int unsigned n = 1; n < starts.size(); n++) begin
+        gap = starts[n] - starts[n-1];
+        if (gap + timer_early() < NAK_TIMEOUT || gap > NAK_TIMEOUT + timer_slack())
+          fail($sformatf("flit %0d NAKed again %0d cycles after its last NAK, %0d to %0d at x%0d",
+                         lost[k], gap, NAK_TIMEOUT - timer_early(), NAK_TIMEOUT + timer_slack(),
+                         link_lanes));
+        note = {note, $sformatf(" flit %0d NAKed again after %0d cycles;", lost[k], gap)};
+      end
     end
     if (u_peer.miscorrections != 1) fail("no miscorrecting pattern was injected");
     expect_counter(CNT_FEC_UNCORR, 1, 1, "FEC_UNCORR");
