@@ -79,7 +79,8 @@ The benches are listed in the table below.
      - One instance against the flit-level reference peer: link-up, NAK,
        replay timeout, retrain, duplicates, window, sequence wrap, tail loss,
        miscorrection, errors in retransmissions, credit hold and credit
-       request, peer reset, and the directed cases of the model check
+       request, peer reset, and the directed cases of the model check, at x8
+       and, for the runs of section 2.1, at x4 and x2 as well
    * - ``dv/top``
      - Two instances through the PHY and channel model (delay, byte errors,
        flit corruption, exact injection, stuck lanes, lane-ready and wake
@@ -89,6 +90,68 @@ The benches are listed in the table below.
        retransmissions, standby and wake, standby under register polling,
        register access between the idle count expiry and the
        electrical-idle request
+
+2.1 Peer bounds at each width
+-----------------------------
+
+The peer bench runs at the link width given by ``+lanes``, x8 by default, and
+checks its cycle bounds at that width. A flit time is 4, 8 or 16 cycles at x8,
+x4 and x2. ``peer/nak_retransmit``, ``peer/replay_discarded``,
+``peer/link_up``, ``peer/width_stale_ack`` and ``peer/width_repeat`` also run
+at x4 and x2, under the same names with ``_x4`` and ``_x2`` added, as
+``peer/ack_cancels_replay`` does (section 4). The bounds are listed in the
+table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 28 12 12 12
+
+   * - Bound
+     - Rule
+     - x8
+     - x4
+     - x2
+   * - Retransmission start after the last cycle of the NAK's flit
+       (``nak_retransmit``, ``ack_nak_header``)
+     - 8 cycles and two flit times
+     - 16
+     - 24
+     - 40
+   * - Start of a repeated NAK after the start of the previous NAK of the
+       same flit, NAK timeout 256 (``replay_discarded``)
+     - NAK timeout less the flit time beyond x8, up to the NAK timeout plus
+       48 cycles and three flit times beyond x8
+     - 256 to 304
+     - 252 to 316
+     - 244 to 340
+   * - Time for the DUT to act on up to three width messages of the peer
+       (``width_stale_ack``, ``width_repeat``)
+     - 50 flit times
+     - 200
+     - 400
+     - 800
+
+The NAK bound follows from the ACK bound of the Poissy-LL Interface
+Specification, section 14 (Requests that meet), which is 8 cycles and one flit
+time. A NAK takes effect together with the ACK of its header, the flit already
+handed to the encoder leaves first, and the retransmission goes in the next
+flit time. The 48 cycles
+of the repeated NAK at x8 are the bench's own allowance for the timer and
+header pipeline, which the specification does not bound. At narrower widths a
+header driven by the timer can wait one more flit time for each of three
+things: the decision to send a control flit, a header taken by the NAK of
+another flit, and the flit ahead of it on the wire. A header can also be built
+up to one flit time before it starts, so a gap measured between starts can be
+shorter than the timeout.
+
+At x4 and x2 the width tests change between other widths.
+``peer/width_stale_ack`` requests x2 from x4 and x4 from x2. In
+``peer/width_repeat`` the peer requests the narrowest width other than the link
+width (x2, x2 and x4 at x8, x4 and x2), and the DUT then requests the next wider
+one, so that the late repeat stays the narrower request. The tag of each DUT
+request is checked against the toggle rule from the requests seen since
+link-up. At x2 the width is in force at link-up, and the tests accept a
+link-up request for x2 or none. The DUT sends none.
 
 3 Target measurements
 =====================
@@ -207,11 +270,15 @@ reference peer, the scoreboard or the channel model.
        codeword. Each ``FEC_CORRi`` counts 1, the flit is NAKed once and
        delivered.
    * -
-     - ``peer/replay_discarded``
+     - ``peer/replay_discarded``, ``peer/replay_discarded_x4``,
+       ``peer/replay_discarded_x2``
      - Retransmissions of two lost peer flits are uncorrectable and
        miscorrected. ``FEC_UNCORR`` and ``CRC_FAIL`` count 1 each, and each flit
-       is NAKed again within the NAK timeout plus 48 cycles. A DUT flit lost
-       twice is sent three times, with ``TX_REPLAY`` 2 and no replay timeout.
+       is NAKed twice in headers that reach the peer, every repeated NAK within
+       the bound of section 2.1. A DUT flit lost twice is sent three times,
+       with ``TX_REPLAY`` 2 and no replay timeout. A NAK carried by a lost copy
+       of that flit does not reach the peer and is sent again after the NAK
+       timeout.
    * -
      - ``top/replay_error``
      - Under traffic both ways, a retransmission with one symbol error is
@@ -427,13 +494,11 @@ Each open issue is listed below with its reason. The list is kept equal to
      - The draw took two control lines and one data line in every unit, so the
        table holds 20 control and 10 data faults where half of each was asked
        for (section 5).
-   * - Bench bounds at narrow widths
-     - ``peer/nak_retransmit``, ``peer/replay_discarded``, ``peer/link_up``,
-       ``peer/width_stale_ack`` and ``peer/width_repeat`` check cycle bounds
-       written for x8 and run at x8 only. ``top/backpressure`` at a sink ready
-       of 5% and ``top/standby_poll`` with an idle count of 64 exceed the
-       bench's own drain and bring-up limits. These are limits of the benches,
-       found by the soak, and not design faults.
+   * - Bench drain and bring-up limits
+     - ``top/backpressure`` at a sink ready of 5% and ``top/standby_poll`` with
+       an idle count of 64 exceed the bench's own drain and bring-up limits.
+       These are limits of the benches, found by the soak, and not design
+       faults.
    * - Murphi models
      - They leave out time, flit contents and the replay count, and the
        replay model runs near its five-minute limit on a loaded host.
