@@ -613,9 +613,10 @@ Each end's transmit width is set by negotiation, and its receiver follows the
 valid pattern of each flit, so a lost power message cannot misframe the
 receiver.
 
-The initiator starts a change after link-up and on every write of
-``CTRL.TARGET_WIDTH`` whose value differs from the width in force or from a
-request outstanding. It first enables any new lanes and waits until the PHY
+A link comes up at x2, the width of the init flits. The initiator starts a
+change at link-up when ``CTRL.TARGET_WIDTH`` differs from x2, and on every write
+of ``CTRL.TARGET_WIDTH`` whose value differs from the width in force or from a
+request outstanding. With a target of x2 no request follows link-up. It first enables any new lanes and waits until the PHY
 reports every lane of the new width ready, then sends ``REQ_Wn``. The
 responder enables any new lanes, waits for their ready, answers ``ACK_Wn`` and
 switches its transmitter at the next flit boundary after the flit carrying the
