@@ -278,7 +278,8 @@ reference peer, the scoreboard or the channel model.
      - The DUT window is full at the same two points, with its first and last
        flit lost at the peer. Peer headers with NAK offsets 65 and 127 cause no
        retransmission. Offset 64 makes the DUT send the last flit again, first
-       and alone, within 32 cycles, and every flit is then delivered once and
+       and alone, within the NAK bound of section 2.1 (16 cycles at x8), and
+       every flit is then delivered once and
        in order. Offset 64 with nothing outstanding is ignored.
    * - An error in the retransmitted flit
      - ``peer/replay_corrected``
