@@ -113,7 +113,7 @@ table below.
      - x4
      - x2
    * - Retransmission start after the last cycle of the NAK's flit
-       (``nak_retransmit``, ``ack_nak_header``)
+       (``nak_retransmit``, ``ack_nak_header``, ``nak_offset64_tx``)
      - 8 cycles and two flit times
      - 16
      - 24
@@ -278,8 +278,9 @@ reference peer, the scoreboard or the channel model.
      - The DUT window is full at the same two points, with its first and last
        flit lost at the peer. Peer headers with NAK offsets 65 and 127 cause no
        retransmission. Offset 64 makes the DUT send the last flit again, first
-       and alone, within 32 cycles, and every flit is then delivered once and
-       in order. Offset 64 with nothing outstanding is ignored.
+       and alone, within the NAK bound of section 2.1, and every flit is then
+       delivered once and in order. Offset 64 with nothing outstanding is
+       ignored.
    * - An error in the retransmitted flit
      - ``peer/replay_corrected``
      - The retransmission of a lost peer flit carries one symbol error in each

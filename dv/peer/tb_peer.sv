@@ -2245,7 +2245,7 @@ module tb_peer;
     foreach (beyond[k]) begin
       mark = cycle;
       send_raw_nak(nak_t'(beyond[k]));
-      wait_cycles(NAK_REACTION + 100);
+      wait_cycles(nak_reaction() + 100);
       nak_end = '0;
       foreach (u_peer.peer_log[i])
         if (u_peer.peer_log[i].start_cycle > mark && u_peer.peer_log[i].hdr.ftype == FLIT_CONTROL &&
@@ -2280,7 +2280,7 @@ module tb_peer;
         u_peer.dut_log[next_index].hdr.seq != last)
       fail($sformatf("first DUT payload flit after ACK %0d NAK 64 is not flit %0d again", ack,
                      last));
-    if (u_peer.dut_log[next_index].start_cycle - nak_end > NAK_REACTION)
+    if (u_peer.dut_log[next_index].start_cycle - nak_end > nak_reaction())
       fail($sformatf("retransmission of flit %0d started %0d cycles after the NAK", last,
                      u_peer.dut_log[next_index].start_cycle - nak_end));
     if (dut_flits_after(mark, cycle, FLIT_PAYLOAD, 1'b0) != 1)
@@ -2321,7 +2321,7 @@ module tb_peer;
     `WAIT_UNTIL(u_peer.reported_ack == ack, 2000, "the ACK of the last DUT flit")
     mark = cycle;
     send_raw_nak(nak_t'(WINDOW));
-    wait_cycles(NAK_REACTION + 100);
+    wait_cycles(nak_reaction() + 100);
     if (dut_flits_after(mark, cycle, FLIT_PAYLOAD, 1'b0) != 0)
       fail($sformatf("DUT sent a payload flit after ACK %0d NAK 64 with nothing outstanding",
                      ack));
