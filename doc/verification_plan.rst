@@ -98,10 +98,11 @@ The benches are listed in the table below.
 The peer bench runs at the link width given by ``+lanes``, x8 by default, and
 checks its cycle bounds at that width. A flit time is 4, 8 or 16 cycles at x8,
 x4 and x2. ``peer/nak_retransmit``, ``peer/replay_discarded``,
-``peer/link_up``, ``peer/width_stale_ack`` and ``peer/width_repeat`` also run
-at x4 and x2, under the same names with ``_x4`` and ``_x2`` added, as
-``peer/ack_cancels_replay`` does (section 4). The bounds are listed in the
-table below.
+``peer/link_up``, ``peer/width_stale_ack``, ``peer/width_repeat``,
+``peer/duplicate``, ``peer/full_buffer_ack``, ``peer/replay_timeout`` and
+``peer/ack_nak_header`` also run at x4 and x2, under the same names with
+``_x4`` and ``_x2`` added, as ``peer/ack_cancels_replay`` does (section 4). The
+bounds are listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -118,6 +119,20 @@ table below.
      - 16
      - 24
      - 40
+   * - Start of the header with the ACK after the last cycle of a duplicate
+       (``duplicate``) or of the flit that fills the receive buffer
+       (``full_buffer_ack``)
+     - ACK bound of 64 cycles, then 8 cycles and two flit times
+     - 80
+     - 88
+     - 104
+   * - Start of the first timeout retransmission after the start of the
+       flit, replay timeout 300 (``replay_timeout``)
+     - Replay timeout less 8 cycles and the flit time beyond x8, up to the
+       replay timeout plus 8 cycles and two flit times
+     - 292 to 316
+     - 288 to 324
+     - 280 to 340
    * - Start of a repeated NAK after the start of the previous NAK of the
        same flit, NAK timeout 256 (``replay_discarded``)
      - NAK timeout less the flit time beyond x8, up to the NAK timeout plus
@@ -136,14 +151,17 @@ The NAK bound follows from the ACK bound of the Poissy-LL Interface
 Specification, section 14 (Requests that meet), which is 8 cycles and one flit
 time. A NAK takes effect together with the ACK of its header, the flit already
 handed to the encoder leaves first, and the retransmission goes in the next
-flit time. The 48 cycles
-of the repeated NAK at x8 are the bench's own allowance for the timer and
-header pipeline, which the specification does not bound. At narrower widths a
+flit time. An unreported ACK waits for the ACK bound in cycles and a replay
+timeout for its own count, and the header or retransmission then goes out as a
+NAKed flit does. The 48 cycles of the repeated NAK at x8 are the bench's own
+allowance for the timer and header pipeline, which the specification does not
+bound. At narrower widths a
 header driven by the timer can wait one more flit time for each of three
 things: the decision to send a control flit, a header taken by the NAK of
 another flit, and the flit ahead of it on the wire. A header can also be built
 up to one flit time before it starts, so a gap measured between starts can be
-shorter than the timeout.
+shorter than the timeout. The replay timer can likewise start up to 8 cycles
+before its flit starts on the wire.
 
 At x4 and x2 the width tests change between other widths.
 ``peer/width_stale_ack`` requests x2 from x4 and x4 from x2. In
@@ -238,7 +256,8 @@ reference peer, the scoreboard or the channel model.
      - Run
      - Check
    * - A NAK for the flit that carries the ACK that would retire it
-     - ``peer/ack_nak_header``
+     - ``peer/ack_nak_header``, ``peer/ack_nak_header_x4``,
+       ``peer/ack_nak_header_x2``
      - One peer header acknowledges four DUT flits and NAKs a later one, at
        offsets 1 and 3. The DUT applies the ACK first, reads the offset from
        that ACK, sends the named flit again first and alone, and never sends a

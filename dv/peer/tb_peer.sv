@@ -49,8 +49,7 @@ module tb_peer;
   localparam int unsigned IRQ_RETRAIN        = 2;
   localparam int unsigned IRQ_PROTO_ERR      = 4;
 
-  // Assumed reaction bounds, in cycles at x8
-  localparam int unsigned ACK_REACTION       = int'(DEF_ACK_CYCLES) + 16;
+  // Bench allowance for the NAK timer and header pipeline at x8
   localparam int unsigned TIMER_SLACK        = 48;
 
   // Fixed part of the ACK bound. A flit handed to the encoder just before an
@@ -228,6 +227,23 @@ module tb_peer;
   // retransmission in the next flit time
   function automatic int unsigned nak_reaction();
     return ACK_SETTLE + 2 * flit_cycles();
+  endfunction
+
+  // An unreported ACK waits for the ACK bound in cycles, and its header then
+  // goes out like a NAK
+  function automatic int unsigned ack_reaction();
+    return int'(DEF_ACK_CYCLES) + nak_reaction();
+  endfunction
+
+  // A timeout retransmission of the oldest flit goes out like a NAKed one
+  function automatic int unsigned replay_late();
+    return nak_reaction();
+  endfunction
+
+  // The timer can start at the header, up to 8 cycles and the flit time
+  // beyond x8 before the flit starts on the wire
+  function automatic int unsigned replay_early();
+    return ACK_SETTLE + timer_early();
   endfunction
 
   // A header driven by a cycle timer can wait for the control-flit decision,
@@ -731,9 +747,11 @@ module tb_peer;
     foreach (replayed[i])
       if (replayed[i] != oldest) fail($sformatf("retransmitted flit %0d, oldest is %0d",
                                                 replayed[i], oldest));
-    if (replay_start - first_start < 300 - 8 || replay_start - first_start > 300 + TIMER_SLACK)
-      fail($sformatf("first retransmission %0d cycles after the flit, timeout 300",
-                     replay_start - first_start));
+    if (replay_start - first_start + replay_early() < cfg_replay_timeout ||
+        replay_start - first_start > cfg_replay_timeout + replay_late())
+      fail($sformatf("first retransmission %0d cycles after the flit, %0d to %0d at x%0d",
+                     replay_start - first_start, cfg_replay_timeout - replay_early(),
+                     cfg_replay_timeout + replay_late(), link_lanes));
     replays = replayed.size();
 
     u_peer.ack_hold = 1'b0;
@@ -811,8 +829,9 @@ module tb_peer;
           u_peer.dut_log[i].hdr.ftype != FLIT_INIT && u_peer.dut_log[i].hdr.ack == ack)
         report = u_peer.dut_log[i].start_cycle;
     if (report == 0) fail("ACK not reported again after the duplicate");
-    if (report - dup_end > ACK_REACTION)
-      fail($sformatf("ACK reported again %0d cycles after the duplicate", report - dup_end));
+    if (report - dup_end > ack_reaction())
+      fail($sformatf("ACK reported again %0d cycles after the duplicate, bound %0d at x%0d",
+                     report - dup_end, ack_reaction(), link_lanes));
     expect_counter(CNT_DUP, 1, 1, "DUP");
     finish_test($sformatf("ACK reported again %0d cycles after the duplicate",
                           report - dup_end));
@@ -1265,9 +1284,9 @@ module tb_peer;
         fail($sformatf("DUT returned credit count %0d with the receive port stalled", hdr.credit));
       if (hdr.nak != 0) fail($sformatf("DUT sent NAK offset %0d", hdr.nak));
       if (hdr.ack == WINDOW - 1) begin
-        if (reports == 0 && u_peer.dut_log[i].start_cycle > last_end + ACK_REACTION)
-          fail($sformatf("ACK 63 reported %0d cycles after flit 63",
-                         u_peer.dut_log[i].start_cycle - last_end));
+        if (reports == 0 && u_peer.dut_log[i].start_cycle > last_end + ack_reaction())
+          fail($sformatf("ACK 63 reported %0d cycles after flit 63, bound %0d at x%0d",
+                         u_peer.dut_log[i].start_cycle - last_end, ack_reaction(), link_lanes));
         reports++;
       end
     end
