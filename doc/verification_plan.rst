@@ -172,6 +172,25 @@ request is checked against the toggle rule from the requests seen since
 link-up. At x2 the width is in force at link-up, and the tests accept a
 link-up request for x2 or none. The DUT sends none.
 
+2.2 Top-level limits
+--------------------
+
+The drain limit of ``top/backpressure`` follows from its sink settings. Each
+sink is ready on the given share of cycles (40% by default, 5% in
+``top/backpressure_r5``), and on 0.3% of the other cycles it starts a stall of
+1 to 300 cycles. The receive port sends the slots of one flit in beats of up to
+four and never mixes two flits in a beat, so a message of n slots takes at
+most n/4 beats rounded up, plus one where it spans two flits. That is 3.5 beats
+on average for lengths of 1 to 16 slots. The limit is that many beats per
+message at the mean cycles per beat of the slower sink, plus 20,000 cycles.
+For 2,000 messages each way it is 45,478 cycles at 40% and 223,821 cycles at
+5%.
+
+``top/standby_poll_i64`` repeats ``top/standby_poll`` with an idle count of 64.
+After the width write in standby both ends can then park at the new width
+before the bench reads their ``STATUS``, so that check accepts an end in
+STANDBY with the new width in force.
+
 3 Target measurements
 =====================
 
@@ -538,11 +557,6 @@ Each open issue is listed below with its reason. The list is kept equal to
      - The draw took two control lines and one data line in every unit, so the
        table holds 20 control and 10 data faults where half of each was asked
        for (section 5).
-   * - Bench drain and bring-up limits
-     - ``top/backpressure`` at a sink ready of 5% and ``top/standby_poll`` with
-       an idle count of 64 exceed the bench's own drain and bring-up limits.
-       These are limits of the benches, found by the soak, and not design
-       faults.
    * - Murphi models
      - They leave out time, flit contents and the replay count, and the
        replay model runs near its five-minute limit on a loaded host.

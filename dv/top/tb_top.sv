@@ -625,7 +625,14 @@ module tb_top;
     end while (status_a[2:0] != LINK_UP || status_b[2:0] != LINK_UP);
   endtask
 
-  task automatic wait_width(input int unsigned lanes, input int unsigned limit);
+  function automatic bit state_ok(logic [31:0] status, bit parked_ok);
+    return status[2:0] == LINK_UP || (parked_ok && status[2:0] == STATE_STANDBY);
+  endfunction
+
+  // With standby enabled and a short idle count, both ends can park at the
+  // new width between two polls, so a parked end counts when parked_ok is set
+  task automatic wait_width(input int unsigned lanes, input int unsigned limit,
+                            input bit parked_ok = 1'b0);
     logic [31:0]     status_a;
     logic [31:0]     status_b;
     longint unsigned start;
@@ -640,7 +647,7 @@ module tb_top;
                        limit, status_a, status_b));
         return;
       end
-    end while (status_a[2:0] != LINK_UP || status_b[2:0] != LINK_UP ||
+    end while (!state_ok(status_a, parked_ok) || !state_ok(status_b, parked_ok) ||
                status_a[5:4] != code || status_b[5:4] != code ||
                status_a[7:6] != code || status_b[7:6] != code ||
                status_a[26] || status_b[26]);
@@ -656,6 +663,54 @@ module tb_top;
     wait_up(20000);
     wait_width(lanes, 20000);
   endtask
+
+  // ===========================================================================
+  // Drain limit under receive backpressure
+  // ===========================================================================
+  localparam int unsigned DRAIN_SETTLE = 20000;
+
+  // Mean cycles per beat taken by a sink. Each free cycle starts a stall of
+  // 1 to stall_max cycles with a chance of stall_permille, and is otherwise
+  // ready with a chance of ready_percent.
+  function automatic real sink_beat_cycles(int unsigned ready_percent,
+                                           int unsigned stall_permille,
+                                           int unsigned stall_max);
+    real stall_chance;
+    real stall_cycles;
+    real ready_chance;
+    stall_chance = real'(stall_permille) / 1000.0;
+    stall_cycles = (stall_max == 0) ? 0.0 : 1.0 + real'(stall_max + 1) / 2.0;
+    ready_chance = (ready_percent >= 100) ? 1.0 : real'(ready_percent) / 100.0;
+    return (stall_chance * stall_cycles + 1.0 - stall_chance) /
+           ((1.0 - stall_chance) * ready_chance);
+  endfunction
+
+  // The receive port sends a flit's slots in beats of up to four and never
+  // mixes two flits in a beat, so a message of n slots takes at most n/4
+  // rounded up, plus one beat where it spans two flits
+  function automatic real message_beats(int unsigned min_len, int unsigned max_len);
+    real total;
+    total = 0.0;
+    for (int unsigned n = min_len; n <= max_len; n++) begin
+      total += real'((n + BEAT_SLOTS - 1) / BEAT_SLOTS + 1);
+    end
+    return total / real'(max_len - min_len + 1);
+  endfunction
+
+  // Cycles to deliver the given messages each way when the sinks are slower
+  // than the link
+  function automatic longint unsigned sink_drain_limit(longint unsigned messages);
+    real beat_cycles;
+    beat_cycles = sink_beat_cycles(u_sink_a.ready_percent, u_sink_a.stall_percent,
+                                   u_sink_a.stall_max);
+    if (sink_beat_cycles(u_sink_b.ready_percent, u_sink_b.stall_percent, u_sink_b.stall_max) >
+        beat_cycles) begin
+      beat_cycles = sink_beat_cycles(u_sink_b.ready_percent, u_sink_b.stall_percent,
+                                     u_sink_b.stall_max);
+    end
+    return DRAIN_SETTLE + longint'(real'(messages) * beat_cycles *
+                                   message_beats(u_src_a.min_len, u_src_a.max_len));
+  endfunction
 
   // ===========================================================================
   // Traffic helpers

@@ -64,7 +64,8 @@ endtask
 // Receive backpressure
 // =============================================================================
 task automatic test_backpressure();
-  u_watchdog.set_limit(longint'(param_msgs) * 40 + 60000);
+  longint unsigned limit;
+  longint unsigned start;
   bring_up(8, 1'b0);
   u_sink_a.ready_percent = param_ready;
   u_sink_b.ready_percent = param_ready;
@@ -74,8 +75,13 @@ task automatic test_backpressure();
   u_sink_b.stall_max     = 300;
   u_src_a.partial_percent = 20;
   u_src_b.partial_percent = 20;
+  limit = sink_drain_limit(param_msgs);
+  start = cycle;
+  u_watchdog.set_limit(start + limit + DRAIN_SETTLE);
   start_traffic(param_msgs, param_msgs);
-  wait_drained(param_msgs * 40 + 20000);
+  wait_drained(32'(limit));
+  $display("INFO drained in %0d cycles at a sink ready of %0d%%, limit %0d", cycle - start,
+           param_ready, limit);
   check_clean_counters(END_A);
   check_clean_counters(END_B);
 endtask
@@ -920,7 +926,7 @@ task automatic test_standby_poll();
   wait_parked(param_idle * 4 + 5000);
   measure_wake(AB, 4, latency);
   if (latency > 64 + param_wake) fail($sformatf("first message after the width write took %0d cycles", latency));
-  wait_width(4, 20000);
+  wait_width(4, 20000, 1'b1);
   wait_drained(20000);
   wait_parked(param_idle * 4 + 5000);
   standby_on    = 1'b0;
