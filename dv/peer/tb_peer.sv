@@ -1254,6 +1254,7 @@ module tb_peer;
   task automatic test_full_buffer_ack();
     logic [63:0] last_end;
     logic [63:0] stall_end;
+    logic [63:0] first_report;
     int unsigned reports;
     int unsigned acked;
     int unsigned count;
@@ -1284,9 +1285,10 @@ module tb_peer;
         fail($sformatf("DUT returned credit count %0d with the receive port stalled", hdr.credit));
       if (hdr.nak != 0) fail($sformatf("DUT sent NAK offset %0d", hdr.nak));
       if (hdr.ack == WINDOW - 1) begin
-        if (reports == 0 && u_peer.dut_log[i].start_cycle > last_end + ack_reaction())
+        if (reports == 0) first_report = u_peer.dut_log[i].start_cycle - last_end;
+        if (reports == 0 && first_report > ack_reaction())
           fail($sformatf("ACK 63 reported %0d cycles after flit 63, bound %0d at x%0d",
-                         u_peer.dut_log[i].start_cycle - last_end, ack_reaction(), link_lanes));
+                         first_report, ack_reaction(), link_lanes));
         reports++;
       end
     end
@@ -1301,7 +1303,8 @@ module tb_peer;
     expect_counter(CNT_DUP, 0, 0, "DUP");
     expect_counter(CNT_PROTO_DROP, 0, 0, "PROTO_DROP");
     expect_counter(CNT_RX_PAYLOAD, WINDOW + 1, WINDOW + 1, "RX_PAYLOAD");
-    finish_test($sformatf("%0d DUT headers with ACK 63 during the stall", reports));
+    finish_test($sformatf("%0d DUT headers with ACK 63 during the stall, the first %0d cycles %s",
+                          reports, first_report, "after flit 63"));
   endtask
 
   // One header with the ACK of every flit received, released around the replay
