@@ -98,10 +98,11 @@ The benches are listed in the table below.
 The peer bench runs at the link width given by ``+lanes``, x8 by default, and
 checks its cycle bounds at that width. A flit time is 4, 8 or 16 cycles at x8,
 x4 and x2. ``peer/nak_retransmit``, ``peer/replay_discarded``,
-``peer/link_up``, ``peer/width_stale_ack`` and ``peer/width_repeat`` also run
-at x4 and x2, under the same names with ``_x4`` and ``_x2`` added, as
-``peer/ack_cancels_replay`` does (section 4). The bounds are listed in the
-table below.
+``peer/link_up``, ``peer/width_stale_ack``, ``peer/width_repeat``,
+``peer/duplicate``, ``peer/full_buffer_ack``, ``peer/replay_timeout`` and
+``peer/ack_nak_header`` also run at x4 and x2, under the same names with
+``_x4`` and ``_x2`` added, as ``peer/ack_cancels_replay`` does (section 4). The
+bounds are listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -113,11 +114,25 @@ table below.
      - x4
      - x2
    * - Retransmission start after the last cycle of the NAK's flit
-       (``nak_retransmit``, ``ack_nak_header``)
+       (``nak_retransmit``, ``ack_nak_header``, ``nak_offset64_tx``)
      - 8 cycles and two flit times
      - 16
      - 24
      - 40
+   * - Start of the header with the ACK after the last cycle of a duplicate
+       (``duplicate``) or of the flit that fills the receive buffer
+       (``full_buffer_ack``)
+     - ACK bound of 64 cycles, then 8 cycles and two flit times
+     - 80
+     - 88
+     - 104
+   * - Start of the first timeout retransmission after the start of the
+       flit, replay timeout 300 (``replay_timeout``)
+     - Replay timeout less 8 cycles and the flit time beyond x8, up to the
+       replay timeout plus 8 cycles and two flit times
+     - 292 to 316
+     - 288 to 324
+     - 280 to 340
    * - Start of a repeated NAK after the start of the previous NAK of the
        same flit, NAK timeout 256 (``replay_discarded``)
      - NAK timeout less the flit time beyond x8, up to the NAK timeout plus
@@ -136,14 +151,17 @@ The NAK bound follows from the ACK bound of the Poissy-LL Interface
 Specification, section 14 (Requests that meet), which is 8 cycles and one flit
 time. A NAK takes effect together with the ACK of its header, the flit already
 handed to the encoder leaves first, and the retransmission goes in the next
-flit time. The 48 cycles
-of the repeated NAK at x8 are the bench's own allowance for the timer and
-header pipeline, which the specification does not bound. At narrower widths a
+flit time. An unreported ACK waits for the ACK bound in cycles and a replay
+timeout for its own count, and the header or retransmission then goes out as a
+NAKed flit does. The 48 cycles of the repeated NAK at x8 are the bench's own
+allowance for the timer and header pipeline, which the specification does not
+bound. At narrower widths a
 header driven by the timer can wait one more flit time for each of three
 things: the decision to send a control flit, a header taken by the NAK of
 another flit, and the flit ahead of it on the wire. A header can also be built
 up to one flit time before it starts, so a gap measured between starts can be
-shorter than the timeout.
+shorter than the timeout. The replay timer can likewise start up to 8 cycles
+before its flit starts on the wire.
 
 At x4 and x2 the width tests change between other widths.
 ``peer/width_stale_ack`` requests x2 from x4 and x4 from x2. In
@@ -153,6 +171,25 @@ one, so that the late repeat stays the narrower request. The tag of each DUT
 request is checked against the toggle rule from the requests seen since
 link-up. At x2 the width is in force at link-up, and the tests accept a
 link-up request for x2 or none. The DUT sends none.
+
+2.2 Top-level limits
+--------------------
+
+The drain limit of ``top/backpressure`` follows from its sink settings. Each
+sink is ready on the given share of cycles (40% by default, 5% in
+``top/backpressure_r5``), and on 0.3% of the other cycles it starts a stall of
+1 to 300 cycles. The receive port sends the slots of one flit in beats of up to
+four and never mixes two flits in a beat, so a message of n slots takes at
+most n/4 beats rounded up, plus one where it spans two flits. That is 3.5 beats
+on average for lengths of 1 to 16 slots. The limit is that many beats per
+message at the mean cycles per beat of the slower sink, plus 20,000 cycles.
+For 2,000 messages each way it is 45,478 cycles at 40% and 223,821 cycles at
+5%.
+
+``top/standby_poll_i64`` repeats ``top/standby_poll`` with an idle count of 64.
+After the width write in standby both ends can then park at the new width
+before the bench reads their ``STATUS``, so that check accepts an end in
+STANDBY with the new width in force.
 
 3 Target measurements
 =====================
@@ -238,7 +275,8 @@ reference peer, the scoreboard or the channel model.
      - Run
      - Check
    * - A NAK for the flit that carries the ACK that would retire it
-     - ``peer/ack_nak_header``
+     - ``peer/ack_nak_header``, ``peer/ack_nak_header_x4``,
+       ``peer/ack_nak_header_x2``
      - One peer header acknowledges four DUT flits and NAKs a later one, at
        offsets 1 and 3. The DUT applies the ACK first, reads the offset from
        that ACK, sends the named flit again first and alone, and never sends a
@@ -278,9 +316,9 @@ reference peer, the scoreboard or the channel model.
      - The DUT window is full at the same two points, with its first and last
        flit lost at the peer. Peer headers with NAK offsets 65 and 127 cause no
        retransmission. Offset 64 makes the DUT send the last flit again, first
-       and alone, within the NAK bound of section 2.1 (16 cycles at x8), and
-       every flit is then delivered once and
-       in order. Offset 64 with nothing outstanding is ignored.
+       and alone, within the NAK bound of section 2.1, and every flit is then
+       delivered once and in order. Offset 64 with nothing outstanding is
+       ignored.
    * - An error in the retransmitted flit
      - ``peer/replay_corrected``
      - The retransmission of a lost peer flit carries one symbol error in each
@@ -519,11 +557,6 @@ Each open issue is listed below with its reason. The list is kept equal to
      - The draw took two control lines and one data line in every unit, so the
        table holds 20 control and 10 data faults where half of each was asked
        for (section 5).
-   * - Bench drain and bring-up limits
-     - ``top/backpressure`` at a sink ready of 5% and ``top/standby_poll`` with
-       an idle count of 64 exceed the bench's own drain and bring-up limits.
-       These are limits of the benches, found by the soak, and not design
-       faults.
    * - Murphi models
      - They leave out time, flit contents and the replay count, and the
        replay model runs near its five-minute limit on a loaded host.
