@@ -557,6 +557,15 @@ Each open issue is listed below with its reason. The list is kept equal to
      - The draw took two control lines and one data line in every unit, so the
        table holds 20 control and 10 data faults where half of each was asked
        for (section 5).
+   * - Bench bounds read from the specification
+     - Several cycle bounds of the peer and top benches are the bench's own
+       reading where the specification gives a rule without a figure. The
+       duplicate ACK report is checked against 64 cycles plus 8 cycles and two
+       flit times (76 measured at x8 against 80), the repeated NAK against a
+       48-cycle allowance at x8, and the drain limit of ``top/backpressure``
+       assumes four slots per receive beat. The specification bounds neither
+       the receiver's NAK once a gap is seen (``peer/nak_offset64_rx`` waits up
+       to 1,000 cycles and measured 14) nor the NAK timer's latency.
    * - Murphi models
      - They leave out time, flit contents and the replay count, and the
        replay model runs near its five-minute limit on a loaded host.
