@@ -364,8 +364,9 @@ and the assertions of row 24 are checked in its top-level and peer runs.
 release.
 
 The other runs are outside CI. The crossings section of ``make synth`` (row 22)
-finds no path through a unit. ``make pnr`` (row 22) does not yet pass for
-every unit. The Murphi model ``model/init.m`` (row 18) passes in
-``make model``. Rows 11 and 15 are covered only in part, as stated above.
+finds no path through a unit. ``make pnr`` (row 22) passes for the units
+listed in the README, and the units whose layouts did not finish are listed in
+the known issues. The Murphi model ``model/init.m`` (row 18) passes in
+``make model``. Row 15 is covered only in part, as stated above.
 What remains open is in the Poissy-LL Verification Plan, section 6 (Known
 issues).
