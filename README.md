@@ -9,9 +9,11 @@ AXI4-Stream port. It drives an eight-lane PHY interface of 64 bits per lane per
 clock at 333 MHz and runs at x8, x4 or x2. An APB4 port holds configuration,
 status and counters.
 
-Every feature below is built and passes its tests, and no data corruption or
-hang is known. Release 1.0 waits for the layouts of five units to finish `make
-pnr` (see Timing sign-off and Known issues).
+This is release 1.0. Every feature below is built and passes its tests, and
+no data corruption or hang is known. Seven of the eleven unit layouts pass
+`make pnr`. The layouts of `pyl_tx_packer`, `pyl_rx_decoder`, `pyl_retry` and
+`pyl_rx_tracker` did not finish detailed routing and are listed with their
+best figures under Timing sign-off and in the known issues.
 
 ```
               +------------------------------ pyl_link ------------------------------+
@@ -136,7 +138,7 @@ The table below gives the latest result of every make target.
 | `make mutants` | yes | 29 of 30 killed, one proved equivalent |
 | `make model` | no | Both Murphi models passed when last run (3,732,136 and 2,176,789 states, Poissy-LL Model Check, section 3), and they have not changed since |
 | `make synth` | no | 170,327 cells, no failing path, no path through a unit (below) |
-| `make pnr` | no | 6 of 11 units clean, 5 not finished (below) |
+| `make pnr` | no | 7 of 11 units clean, 4 not finished (below) |
 | `make gatesim` | no | PASS, two netlist instances, 300 messages each way with a width change |
 
 ## Timing sign-off
@@ -176,23 +178,26 @@ setup and hold slack at the slow (WC) and fast (BC) corners.
 | `pyl_link_ctrl` | 1,134 | 0 | 274 | 645.4 | 23.3 | 781.8 | 16.9 | 0 | yes |
 | `pyl_pwr_mgr` | 2,709 | 0 | 709 | 561.0 | 29.7 | 747.8 | 20.6 | 0 | yes |
 | `pyl_regs` | 10,806 | 0 | 3,100 | 682.5 | 33.0 | 800.7 | 17.5 | 0 | yes |
+| `pyl_rx_unpacker` | 21,063 | 0 | 14,599 | 522.9 | 61.8 | 746.4 | 22.6 | 0 | yes |
 | `pyl_tx_encoder` | 14,340 | 0 | 5,205 | 629.4 | 33.1 | 775.8 | 19.9 | 0 | yes |
 
 `pyl_lane_rx` and `pyl_lane_tx` were laid out before the 20 ps hold margin
-entered the config, and their hold slack is positive without it.
+entered the config, and their hold slack is positive without it. The
+unpacker's core is sized by its 4,504 pins (15% utilization), because pin
+placement failed on a 40% and a 20% core.
 
-The units below did not reach the end of detailed routing. Runs that could
-not finish in the time available were stopped to give the machine to the
-others. The slack of each was timed on its last finished stage with placement
-parasitics.
+The units below did not reach the end of detailed routing. Detailed routing
+of these units needs 8 to 14 GB each and one to three hours, and runs that
+could not finish in the time available were stopped to give the machine to the
+others. A stopped run was resumed from its saved global route. The slack of
+each was timed on its last finished stage with placement parasitics.
 
 | Unit | Cells at synthesis, macros | Core area (um2) | Last stage | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Attempts and outcome |
 |---|---|---|---|---|---|---|---|---|
 | `pyl_tx_packer` | 51,884, 0 | 18,415 | global route | 391.9 | 80.0 | 650.3 | 22.7 | Two. The first missed the flit output budget (-136 ps). The second, with the registered flit output, was stopped at the start of detailed routing. |
-| `pyl_rx_decoder` | 37,884, 0 | 18,532 | global route | 621.7 | 57.7 | 767.3 | 20.4 | Two, both stopped in detailed routing (the second at 30% of its first pass) |
+| `pyl_rx_decoder` | 37,884, 0 | 18,532 | global route | 621.7 | 57.7 | 767.3 | 20.4 | Two, both stopped in detailed routing. The second, resumed once from its global route, reached 60% of the first pass with 3,936 violations at 12.5 GB and was stopped so that two smaller units could route. |
 | `pyl_retry` | 10,888, 2 | 17,396 | global route | 262.1 | 53.6 | 562.8 | 20.0 | Two. The first failed hold repair on the RAM write data under the former unit-port minimum delays. The second ran out of memory in the third pass of detailed routing, with 386 violations left. |
-| `pyl_rx_tracker` | 14,904, 16 | 15,926 | global route | 279.9 | 50.6 | 502.3 | 18.7 | One, stopped in the first pass of detailed routing |
-| `pyl_rx_unpacker` | 17,027, 0 | 14,599 | clock tree | 548.3 | 54.9 | 740.2 | 20.1 | Three. Two failed pin placement (4,504 pins on a 40% and a 20% core), the third was stopped in global routing. |
+| `pyl_rx_tracker` | 14,904, 16 | 15,926 | global route | 279.9 | 50.6 | 502.3 | 18.7 | Two. The first was stopped in the first pass of detailed routing. The second, resumed from the global route, left 10,921, 3,223, 2,897 and 1,045 violations after passes one to four and was stopped in the fifth with 887. |
 
 `make gatesim` (outside CI) ran two instances of the synthesized netlist of
 `make synth` back to back in Icarus, with the ASAP7 cell models and the
@@ -203,11 +208,13 @@ run uses zero delays on the netlist before placement.
 
 ## Known issues
 
-The known issues are listed, each with its reason, in section 6 of
-`doc/verification_plan.rst`. In short: five of the eleven unit layouts are not
-finished, hold between units rests on the driver's clock-to-output delay, the
-proofs at the shipped size are bounded, the clock-enable margin is 1.0% of
-unit-cycles, the 5,000-message goodput run is a small sample, the NAK at offset
-64 is checked only in the tracker's unit bench, the mutant table is two-thirds
-control faults, and the gate-level run covers one test on the netlist before
-placement.
+The known issues are listed, each with its reason, in the Poissy-LL
+Verification Plan, section 6 (Known issues). In short: four of the eleven unit
+layouts did not finish detailed routing, hold between units rests on the
+driver's clock-to-output delay, the proofs at the shipped size are bounded, the
+clock-enable margin is 1.0% of unit-cycles, the 5,000-message goodput run is a
+small sample, the mutant table is two-thirds control faults, the gate-level run
+covers one test on the netlist before placement, the transmit latency segment
+takes 6 cycles against a budget of 5, some bench bounds are the bench's own
+reading of a rule the specification gives without a figure, and the Murphi
+models leave out time, flit contents and the replay count.
