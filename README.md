@@ -132,7 +132,7 @@ The table below gives the latest result of every make target.
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang clean on the behavioural and the macro build, three waivers with reasons in `rtl/lint/waivers.vlt` |
 | `make elab` | yes | No latch besides the ten clock gates, no loop, no undriven or multiply driven net, no unit output reached from a unit input |
-| `make test` | yes | 141 runs pass, none listed as a known failure |
+| `make test` | yes | 163 runs pass, none listed as a known failure |
 | `make coverage` | yes | 99.6% line/block, 99.2% branch, every cover point hit |
 | `make formal` | yes | Unbounded at the reduced size, bounded at the shipped size (above) |
 | `make mutants` | yes | 29 of 30 killed, one proved equivalent |
