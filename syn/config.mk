@@ -72,3 +72,20 @@ endif
 ifeq ($(DESIGN_NAME),pyl_rx_unpacker)
 export CORE_UTILIZATION     = 15
 endif
+
+# The retry controller's two RAM macros leave narrow channels at the default
+# halo, and its detailed routing was still clearing violations beside them
+# when it ran out of memory. Wider halos and a lower density open them up.
+ifeq ($(DESIGN_NAME),pyl_retry)
+export MACRO_PLACE_HALO     = 6 6
+export PLACE_DENSITY        = 0.50
+endif
+
+# The tracker's sixteen register-file macros crowd a 40 % core, and its
+# detailed routing cleared violations slowly (887 left in the fifth pass).
+# It gets channels around every macro and a larger core.
+ifeq ($(DESIGN_NAME),pyl_rx_tracker)
+export MACRO_PLACE_HALO     = 5 5
+export CORE_UTILIZATION     = 30
+export PLACE_DENSITY        = 0.50
+endif
