@@ -12,3 +12,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pyl_pkg.sv"
 
 // Assertions read the reset in their disable clause, which Verilator counts as a synchronous use
 lint_off -rule SYNCASYNCNET -file "*rtl/*.sv" -match "*rst_ni*"
+
+// The transaction layer's package holds every shared constant and not every build uses each one
+lint_off -rule UNUSEDPARAM -file "*rtl/pyl_tl_pkg.sv"
