@@ -1152,9 +1152,8 @@ data.
    * - ``pyl_tl_req``
      - ``pyl_tl_tx``
      - ``p_*`` and ``np_*``: whole messages for the P and NP queues. The
-       messages of one transaction, and of one burst in one class, are
-       consecutive. A posted write counts as queued when its last beat is
-       accepted
+       messages of one transaction are consecutive in their class. A message
+       counts as queued when its last beat is accepted
    * - ``pyl_tl_cpl``
      - ``pyl_tl_tx``
      - ``cpl_*``: completion messages for the CPL queue
