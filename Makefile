@@ -8,6 +8,8 @@ BUILD       ?= build
 JOBS        ?= $(shell nproc)
 TOP         := pyl_link
 FILELIST    := rtl/pyl_link.f
+TL_TOP      := pyl_tl
+TL_FILELIST := rtl/pyl_tl.f
 MACRO_MODELS := syn/models/pyl_asap7_macros.f
 
 .PHONY: all lint lint-verilator lint-slang test vectors regs-header elab model mutants clean
@@ -23,10 +25,15 @@ lint-verilator:
 	verilator --lint-only -Wall -Irtl rtl/lint/waivers.vlt -f $(FILELIST) --top-module $(TOP)
 	verilator --lint-only -Wall -Irtl -DPYL_ASAP7_MACROS rtl/lint/waivers.vlt \
 	  -f $(MACRO_MODELS) -f $(FILELIST) --top-module $(TOP)
+	verilator --lint-only -Wall -Irtl rtl/lint/waivers.vlt -f $(TL_FILELIST) --top-module $(TL_TOP)
+	verilator --lint-only -Wall -Irtl -DPYL_ASAP7_MACROS rtl/lint/waivers.vlt \
+	  -f $(MACRO_MODELS) -f $(TL_FILELIST) --top-module $(TL_TOP)
 
 lint-slang:
 	slang -Irtl -f $(FILELIST) --top $(TOP) -Werror
 	slang -Irtl -DPYL_ASAP7_MACROS -f $(MACRO_MODELS) -f $(FILELIST) --top $(TOP) -Werror
+	slang -Irtl -f $(TL_FILELIST) --top $(TL_TOP) -Werror
+	slang -Irtl -DPYL_ASAP7_MACROS -f $(MACRO_MODELS) -f $(TL_FILELIST) --top $(TL_TOP) -Werror
 
 # =============================================================================
 # Tests
@@ -51,7 +58,8 @@ test-nightly: vectors
 # =============================================================================
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	ELAB_TOP=$(TOP) yosys -q -l $(BUILD)/elab/$(TOP).log -c syn/elab.tcl
+	ELAB_TOP=$(TL_TOP) yosys -q -l $(BUILD)/elab/$(TL_TOP).log -c syn/elab.tcl
 
 # =============================================================================
 # Coverage of the RTL over every test

@@ -385,8 +385,9 @@ on the ASAP7 macro build, with the waivers and their reasons in
 on any latch other than the ten clock gates, on a combinational loop, and on an
 undriven or multiply driven net. It also fails on any unit output whose
 fan-in reaches a unit input without passing a register, and lists such outputs
-in ``build/elab/crossings.txt``. ``make model`` runs the Murphi models outside
-CI (see the model-check document).
+in ``build/elab/pyl_link/crossings.txt`` (``build/elab/pyl_tl/crossings.txt``
+for the transaction layer). ``make model`` runs the Murphi models outside CI
+(see the model-check document).
 
 A soak of the top-level and peer benches was run once outside the repository,
 with a driver script that is not part of it: 7,403 runs at seeds 2000 to 2080,

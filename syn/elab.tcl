@@ -2,23 +2,43 @@
 # elab.tcl : Yosys structural check of the whole design
 # =============================================================================
 
-set units {
-  pyl_tx_packer pyl_retry pyl_link_ctrl pyl_tx_encoder pyl_lane_tx pyl_lane_rx
-  pyl_rx_decoder pyl_rx_tracker pyl_rx_unpacker pyl_pwr_mgr pyl_regs
+# Design under check, the link unless ELAB_TOP names the transaction layer
+set top pyl_link
+if { [info exists ::env(ELAB_TOP)] } {
+  set top $::env(ELAB_TOP)
+}
+switch $top {
+  pyl_link {
+    set file_list rtl/pyl_link.f
+    set units {
+      pyl_tx_packer pyl_retry pyl_link_ctrl pyl_tx_encoder pyl_lane_tx pyl_lane_rx
+      pyl_rx_decoder pyl_rx_tracker pyl_rx_unpacker pyl_pwr_mgr pyl_regs
+    }
+    set gates 10
+  }
+  pyl_tl {
+    set file_list rtl/pyl_tl.f
+    set units {pyl_tl_req pyl_tl_tx pyl_tl_rx pyl_tl_cpl pyl_tl_regs}
+    set gates 5
+  }
+  default {
+    error "elab: unknown top $top"
+  }
 }
 set sequential {$dff,$adff,$dffe,$adffe,$sdff,$sdffe,$aldff,$dlatch}
-set build_dir  build/elab
+set build_dir  build/elab/$top
+file mkdir $build_dir
 
-yosys read_slang -Irtl -f rtl/pyl_link.f --top pyl_link --keep-hierarchy
-yosys hierarchy -check -top pyl_link
+yosys read_slang -Irtl -f $file_list --top $top --keep-hierarchy
+yosys hierarchy -check -top $top
 yosys proc
 
 # =============================================================================
 # Latches
 # =============================================================================
-# Only the ten clock gates hold a latch
-yosys select -assert-count 10 t:\$dlatch
-yosys select -assert-count 10 pyl_clk_gate*/t:\$dlatch
+# Only the clock gates hold a latch
+yosys select -assert-count $gates t:\$dlatch
+yosys select -assert-count $gates pyl_clk_gate*/t:\$dlatch
 
 # =============================================================================
 # Paths through a unit
@@ -69,4 +89,4 @@ yosys flatten
 yosys opt_clean
 yosys tee -o $build_dir/check.log check -noinit
 yosys check -assert -noinit
-yosys log "elab: pyl_link clean"
+yosys log "elab: $top clean"

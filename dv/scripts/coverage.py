@@ -18,6 +18,11 @@ import run_tests  # noqa: E402
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 RTL_FILE = re.compile(r"^rtl/[^/]+\.sv$")
 COVER_MACRO = re.compile(r"`PYL_COVER\(\s*(\w+)")
+
+# RTL measured, by file list, and the benches left out with it. The
+# transaction layer joins once it is feature complete.
+MEASURED_LISTS = ["rtl/pyl_link.f"]
+LEFT_OUT_BENCH = re.compile(r"^tl(_|$)")
 WAIVER_LINE = re.compile(r'^(\S+)\s+(\S+)\s+"((?:[^"\\]|\\.)*)"\s+(\S.*)$')
 
 RECORD = re.compile(r"^C '((?:\x01[^\x01\x02]+\x02[^\x01]*)+)' (\d+)$")
@@ -138,19 +143,23 @@ def main():
     build = ROOT / args.build
     errors = []
 
+    benches = [ROOT / b for b in args.benches] if args.benches else (
+        sorted((ROOT / "dv" / "unit").glob("*/tests.txt"))
+        + sorted((ROOT / "dv").glob("*/tests.txt")))
+    benches = [b.parent if b.name == "tests.txt" else b for b in benches]
+    if not args.benches:
+        benches = [b for b in benches if not LEFT_OUT_BENCH.match(b.name)]
+
     # Runs
     if not args.report_only:
         command = [sys.executable, "-u", str(ROOT / "dv" / "scripts" / "run_tests.py"),
-                   "--coverage", "--build", args.build, *args.benches]
+                   "--coverage", "--build", args.build,
+                   *(str(b.relative_to(ROOT)) for b in benches)]
         print("+ " + " ".join(command[1:]), flush=True)
         if subprocess.run(command, cwd=ROOT).returncode != 0:
             errors.append("run_tests.py reported failing runs")
 
     # Data of every run, a known failure may leave none
-    benches = [ROOT / b for b in args.benches] if args.benches else (
-        sorted((ROOT / "dv" / "unit").glob("*/tests.txt"))
-        + sorted((ROOT / "dv").glob("*/tests.txt")))
-    benches = [b.parent if b.name == "tests.txt" else b for b in benches]
     known = run_tests.read_known()
     data_files = []
     for bench in benches:
@@ -182,11 +191,14 @@ def main():
             return 1
 
     # Points of the RTL
+    listed = {line for name in MEASURED_LISTS
+              for line in (ROOT / name).read_text().split() if RTL_FILE.match(line)}
     sources = {f"rtl/{p.name}": p.read_text().splitlines()
-               for p in sorted((ROOT / "rtl").glob("*.sv"))}
+               for p in sorted((ROOT / "rtl").glob("*.sv")) if f"rtl/{p.name}" in listed}
     points = read_points(merged, errors)
     measured = {key[0] for key in points}
-    stale = sorted(measured - set(sources))
+    stale = sorted(name for name in measured - set(sources) if not (ROOT / name).exists())
+    measured &= set(sources)
     if stale:
         errors.append("coverage data of files no longer in rtl/: " + " ".join(stale))
 
