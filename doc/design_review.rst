@@ -370,3 +370,117 @@ the known issues. The Murphi model ``model/init.m`` (row 18) passes in
 ``make model``. Row 15 is covered only in part, as stated above.
 What remains open is in the Poissy-LL Verification Plan, section 6 (Known
 issues).
+
+4 Transaction layer
+===================
+
+4.1 Method
+----------
+
+The transaction-layer architecture was reviewed in the same way before its RTL
+was written, by a reviewer with no part in it who had the Poissy-LL
+requirements and the link's stream and restart rules. Its budgets held: 53.3
+bytes a cycle for eight data slots in nine at 3.75 slots a cycle, credit
+traffic under 1%, and four register stages for each 4-cycle latency path.
+Writing the specification from the reviewed plan turned up four more faults
+(rows T6 to T9). Section numbers in this part are those of the Poissy-LL
+Transaction Layer Specification. Test names carry the prefix ``tl/`` for the
+transaction layer's bench (``dv/tl``) and ``unit/`` and the bench for its
+unit benches.
+
+4.2 Findings
+------------
+
+The findings are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Work from an ended session leaks into the next. One end is reset alone,
+       a new session starts, the reset end reuses tag 7, and the other end's
+       old read for tag 7 returns and is delivered as the new read's data. Its
+       init also advertises full capacity while its P queue still holds old
+       writes, so the reset end overruns it.
+     - Data corruption
+     - At a session end an end still issues its whole queued posted writes,
+       drops queued NP requests and completions, discards the responses of
+       transactions already issued, and sends or answers init only when its
+       receive queues are empty and nothing is outstanding at its manager port
+       (sections 8.2 and 8.3).
+     - ``tl/t1_reset_tags``, the Murphi model ``model/tl.m``
+   * - T2
+     - Timed-out tags are lost for the session. With 64 tags and a target
+       slower than the completion timeout, 64 probes retire every tag and every
+       later non-posted request waits forever.
+     - Hang
+     - A timed-out tag stays retired only until its late completion's last
+       chunk arrives and is dropped, or the session ends (section 9).
+     - ``tl/t2_timeout_tags``, ``unit/tl_req/timeout``
+   * - T3
+     - Device (Non-modifiable) bursts were split at 128-byte windows and WRAP
+       and FIXED bursts rewritten, which AMBA AXI4 forbids for Non-modifiable
+       transactions.
+     - Protocol violation
+     - Every transaction crosses whole with its fields unchanged and the far
+       port issues exactly one AW or AR. Only INCR bursts past 16 beats are
+       split. Data travels in chunks of up to 128 bytes (section 3).
+     - ``tl/t3_device_bursts``, ``unit/tl_req/split_chunk_random``
+   * - T4
+     - Posted and non-posted writes were issued with two fixed AWIDs. A
+       bufferable write gets an early response from a far write buffer, a
+       later device write of the same original ID overtakes it under the
+       other ID, and the device starts on stale data.
+     - Ordering violation
+     - Every write, posted or not, is issued with one fixed AWID (section 5.2).
+     - ``tl/t4_write_buffer_order``
+   * - T5
+     - Room for a whole burst was reserved before the AR was accepted. A
+       256-beat narrow read needs 256 entries against a buffer of about 128,
+       so the AR is never accepted and every later AR waits behind it.
+     - Hang
+     - The AR is accepted first, and room and a tag are reserved per
+       transaction of at most 16 beats before it is sent (section 6.3).
+     - ``tl/t5_read_256``, ``unit/tl_req/read_256_narrow``,
+       ``unit/tl_req/read_256_full``
+   * - T6
+     - An end reset twice within a round trip goes up on the peer's answer to
+       its first init. The peer then restarts on the second init and drops
+       the requests that the reset end sends meanwhile, while the reset end
+       stays up and waits for their completions.
+     - Hang
+     - An init with the reply bit set that arrives while the session is up
+       ends the session and starts a new handshake (section 8.1).
+     - The Murphi model ``model/tl.m``, ``unit/tl_rx`` session runs
+   * - T7
+     - Narrow beats packed several to a slot make a completion that the far
+       completer closes early, when the far fabric interleaves R, start in
+       the middle of a slot. Storing it needs a byte-masked write into the
+       completion buffer, which the RAM macros do not have.
+     - Medium
+     - A narrow beat takes a whole slot, so every chunk starts and ends on a
+       slot boundary (section 3.2).
+     - ``unit/tl_cpl/interleave``, ``unit/tl_req/read_256_narrow``
+   * - T8
+     - A posted write whose first chunk left before a session end had its
+       later chunks sent in the next session, where the receiver took them
+       for a new write.
+     - Data corruption
+     - The transmitter drops the rest of a posted transaction whose first
+       chunk already left, the receiver drops a partial posted transaction at
+       its queue's tail, and a data chunk that does not continue the write in
+       progress is malformed (sections 4.4 and 8.2).
+     - ``unit/tl_tx/session_end``, ``tl/session_drop``
+   * - T9
+     - A write whose AW the completer issues at its first chunk cannot finish
+       its W burst when the session ends before the other chunks arrive.
+     - Hang
+     - The completer issues a write's AW only once every chunk of the
+       transaction is in the receive queue (section 7.4).
+     - ``unit/tl_cpl/session_end_midtraffic``, ``tl/session_drop``
