@@ -15,3 +15,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/*.sv" -match "*rst_ni*"
 
 // The transaction layer's package holds every shared constant and not every build uses each one
 lint_off -rule UNUSEDPARAM -file "*rtl/pyl_tl_pkg.sv"
+
+// The slot stream calls a cut message an abort; Verilator renames the C++ symbol itself
+lint_off -rule SYMRSVDWORD -file "*rtl/pyl_tl_pkg.sv" -match "*abort*"
