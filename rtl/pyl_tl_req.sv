@@ -1,0 +1,406 @@
+// =============================================================================
+// pyl_tl_req.sv : Transaction layer requester, AXI4 subordinate
+// =============================================================================
+
+module pyl_tl_req
+  import pyl_tl_pkg::*;
+  import pyl_tl_req_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI4 subordinate
+    input  logic    aw_valid_i,
+    output logic    aw_ready_o,
+    input  axi_ax_t aw_i,
+    input  logic    w_valid_i,
+    output logic    w_ready_o,
+    input  axi_w_t  w_i,
+    output logic    b_valid_o,
+    input  logic    b_ready_i,
+    output axi_b_t  b_o,
+    input  logic    ar_valid_i,
+    output logic    ar_ready_o,
+    input  axi_ax_t ar_i,
+    output logic    r_valid_o,
+    input  logic    r_ready_i,
+    output axi_r_t  r_o,
+
+    // Messages to the transmitter
+    output logic      p_valid_o,
+    input  logic      p_ready_i,
+    output msg_beat_t p_beat_o,
+    output logic      np_valid_o,
+    input  logic      np_ready_i,
+    output msg_beat_t np_beat_o,
+
+    // Completions from the receiver
+    input  logic      cpl_valid_i,
+    output logic      cpl_ready_o,
+    input  msg_beat_t cpl_beat_i,
+
+    input logic [  STAMP_W-1:0] p_done_i,
+    input logic                 session_up_i,
+    input logic                 session_end_i,
+    input logic [TIMEOUT_W-1:0] cpl_timeout_i,
+
+    output logic        [7:0] tags_used_o,
+    output req_events_t       events_o,
+    output logic              busy_o
+);
+
+  `include "pyl_assert.svh"
+
+  // ===========================================================================
+  // Nets
+  // ===========================================================================
+  logic                           wr_np_valid;
+  logic                           wr_np_ready;
+  wr_np_t                         wr_np;
+  logic                           pb_valid;
+  logic                           pb_ready;
+  b_entry_t                       pb;
+  logic                           wr_local_valid;
+  logic                           wr_local_ready;
+  local_t                         wr_local;
+  logic                           np_local_valid;
+  logic                           np_local_ready;
+  local_t                         np_local;
+  logic                           npb_done;
+  logic       [     ID_MAX_W-1:0] npb_id;
+
+  logic                           rd_txn_valid;
+  logic                           rd_txn_ready;
+  rd_txn_t                        rd_txn;
+  logic                           rd_local_valid;
+  logic                           rd_local_ready;
+  local_t                         rd_local;
+
+  logic                           tag_avail;
+  tag_t                           tag_next;
+  logic                           room_ok;
+  logic       [  TXN_SLOTS_W-1:0] room_slots;
+  logic                           alloc_valid;
+  logic                           alloc_read;
+  tag_info_t                      alloc_info;
+  logic                           append_valid;
+  tag_t                           append_tag;
+  logic                           np_idle;
+
+  tag_t                           lk_tag;
+  logic       [              1:0] lk_state;
+  logic                           lk_rx_done;
+  tag_info_t                      lk_info;
+  logic       [              4:0] lk_received;
+  cbuf_addr_t                     lk_base;
+  logic                           ik_active;
+  tag_t                           ik_tag;
+  logic                           up_valid;
+  tag_t                           up_tag;
+  logic       [              3:0] up_beat;
+  logic       [              4:0] up_nbeats;
+  logic                           up_last;
+  logic       [      STAMP_W-1:0] up_stamp;
+  logic       [2*CHUNK_SLOTS-1:0] up_resp;
+  logic                           late_last;
+  tag_t                           late_tag;
+
+  tag_t                           rs_tag;
+  tag_info_t                      rs_info;
+  logic       [              4:0] rs_received;
+  logic                           rs_answered;
+  logic       [      STAMP_W-1:0] rs_stamp;
+  logic       [             31:0] rs_resp;
+  cbuf_addr_t                     rs_base;
+  res_t                           rs_res;
+  logic                           rs_done;
+  tag_t                           rs_done_tag;
+  logic                           res_done;
+  res_t                           res_done_idx;
+
+  logic                           arr_valid;
+  logic                           arr_ready;
+  arrive_t                        arr;
+
+  logic       [   CBUF_BANKS-1:0] cbuf_wr_en;
+  logic       [   CBUF_ROW_W-1:0] cbuf_wr_row    [CBUF_BANKS];
+  slot_t                          cbuf_wr_data   [CBUF_BANKS];
+  logic       [   CBUF_BANKS-1:0] cbuf_rd_en;
+  logic       [   CBUF_ROW_W-1:0] cbuf_rd_row    [CBUF_BANKS];
+  slot_t                          cbuf_rd_data   [CBUF_BANKS];
+
+  logic                           timeout;
+  logic                           unexpected;
+  logic                           txn_done;
+  logic                           slverr;
+  logic                           decerr;
+  logic                           wr_busy;
+  logic                           rd_busy;
+  logic                           np_busy;
+  logic                           tags_busy;
+  logic                           cpl_busy;
+  logic                           resp_busy;
+
+  // ===========================================================================
+  // Write intake and chunker
+  // ===========================================================================
+  pyl_tl_req_wr u_wr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .aw_valid_i   (aw_valid_i),
+      .aw_ready_o   (aw_ready_o),
+      .aw_i         (aw_i),
+      .w_valid_i    (w_valid_i),
+      .w_ready_o    (w_ready_o),
+      .w_i          (w_i),
+      .session_up_i (session_up_i),
+      .p_valid_o    (p_valid_o),
+      .p_ready_i    (p_ready_i),
+      .p_beat_o     (p_beat_o),
+      .np_valid_o   (wr_np_valid),
+      .np_ready_i   (wr_np_ready),
+      .np_o         (wr_np),
+      .pb_valid_o   (pb_valid),
+      .pb_ready_i   (pb_ready),
+      .pb_o         (pb),
+      .local_valid_o(wr_local_valid),
+      .local_ready_i(wr_local_ready),
+      .local_o      (wr_local),
+      .npb_done_i   (npb_done),
+      .npb_id_i     (npb_id),
+      .busy_o       (wr_busy)
+  );
+
+  // ===========================================================================
+  // Read intake
+  // ===========================================================================
+  pyl_tl_req_rd u_rd (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ar_valid_i   (ar_valid_i),
+      .ar_ready_o   (ar_ready_o),
+      .ar_i         (ar_i),
+      .session_up_i (session_up_i),
+      .txn_valid_o  (rd_txn_valid),
+      .txn_ready_i  (rd_txn_ready),
+      .txn_o        (rd_txn),
+      .local_valid_o(rd_local_valid),
+      .local_ready_i(rd_local_ready),
+      .local_o      (rd_local),
+      .busy_o       (rd_busy)
+  );
+
+  // ===========================================================================
+  // NP port
+  // ===========================================================================
+  pyl_tl_req_np u_np (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .session_up_i  (session_up_i),
+      .rd_valid_i    (rd_txn_valid),
+      .rd_ready_o    (rd_txn_ready),
+      .rd_i          (rd_txn),
+      .wr_valid_i    (wr_np_valid),
+      .wr_ready_o    (wr_np_ready),
+      .wr_i          (wr_np),
+      .np_valid_o    (np_valid_o),
+      .np_ready_i    (np_ready_i),
+      .np_beat_o     (np_beat_o),
+      .tag_avail_i   (tag_avail),
+      .tag_next_i    (tag_next),
+      .room_ok_i     (room_ok),
+      .room_slots_o  (room_slots),
+      .alloc_valid_o (alloc_valid),
+      .alloc_read_o  (alloc_read),
+      .alloc_info_o  (alloc_info),
+      .append_valid_o(append_valid),
+      .append_tag_o  (append_tag),
+      .local_valid_o (np_local_valid),
+      .local_ready_i (np_local_ready),
+      .local_o       (np_local),
+      .idle_o        (np_idle),
+      .busy_o        (np_busy)
+  );
+
+  // Local write answers come from whole bursts taken while down, or from the
+  // last transaction of a burst cut by a session end
+  assign wr_local_ready = np_local_valid ? 1'b0 : np_local_ready;
+
+  // ===========================================================================
+  // Tags, room and timer
+  // ===========================================================================
+  pyl_tl_req_tags u_tags (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .session_up_i    (session_up_i),
+      .session_end_i   (session_end_i),
+      .cpl_timeout_i   (cpl_timeout_i),
+      .tag_avail_o     (tag_avail),
+      .tag_next_o      (tag_next),
+      .room_slots_i    (room_slots),
+      .room_ok_o       (room_ok),
+      .alloc_valid_i   (alloc_valid),
+      .alloc_read_i    (alloc_read),
+      .alloc_info_i    (alloc_info),
+      .append_valid_i  (append_valid),
+      .append_tag_i    (append_tag),
+      .np_idle_i       (np_idle),
+      .lk_tag_i        (lk_tag),
+      .lk_state_o      (lk_state),
+      .lk_rx_done_o    (lk_rx_done),
+      .lk_info_o       (lk_info),
+      .lk_received_o   (lk_received),
+      .lk_base_o       (lk_base),
+      .ik_active_i     (ik_active),
+      .ik_tag_i        (ik_tag),
+      .up_valid_i      (up_valid),
+      .up_tag_i        (up_tag),
+      .up_beat_i       (up_beat),
+      .up_nbeats_i     (up_nbeats),
+      .up_last_i       (up_last),
+      .up_stamp_i      (up_stamp),
+      .up_resp_i       (up_resp),
+      .late_last_i     (late_last),
+      .late_tag_i      (late_tag),
+      .rs_tag_i        (rs_tag),
+      .rs_info_o       (rs_info),
+      .rs_received_o   (rs_received),
+      .rs_answered_o   (rs_answered),
+      .rs_stamp_o      (rs_stamp),
+      .rs_resp_o       (rs_resp),
+      .rs_base_o       (rs_base),
+      .rs_res_o        (rs_res),
+      .rs_done_i       (rs_done),
+      .rs_done_tag_i   (rs_done_tag),
+      .res_done_i      (res_done),
+      .res_done_idx_i  (res_done_idx),
+      .arr_valid_o     (arr_valid),
+      .arr_ready_i     (arr_ready),
+      .arr_o           (arr),
+      .local_wr_valid_i(np_local_valid || wr_local_valid),
+      .local_wr_ready_o(np_local_ready),
+      .local_wr_i      (np_local_valid ? np_local : wr_local),
+      .local_rd_valid_i(rd_local_valid),
+      .local_rd_ready_o(rd_local_ready),
+      .local_rd_i      (rd_local),
+      .timeout_o       (timeout),
+      .tags_used_o     (tags_used_o),
+      .busy_o          (tags_busy)
+  );
+
+  // ===========================================================================
+  // Completion intake and buffer
+  // ===========================================================================
+  pyl_tl_req_cpl u_cpl (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cpl_valid_i  (cpl_valid_i),
+      .cpl_ready_o  (cpl_ready_o),
+      .cpl_beat_i   (cpl_beat_i),
+      .lk_tag_o     (lk_tag),
+      .lk_state_i   (lk_state),
+      .lk_rx_done_i (lk_rx_done),
+      .lk_info_i    (lk_info),
+      .lk_received_i(lk_received),
+      .lk_base_i    (lk_base),
+      .ik_active_o  (ik_active),
+      .ik_tag_o     (ik_tag),
+      .up_valid_o   (up_valid),
+      .up_tag_o     (up_tag),
+      .up_beat_o    (up_beat),
+      .up_nbeats_o  (up_nbeats),
+      .up_last_o    (up_last),
+      .up_stamp_o   (up_stamp),
+      .up_resp_o    (up_resp),
+      .late_last_o  (late_last),
+      .late_tag_o   (late_tag),
+      .wr_en_o      (cbuf_wr_en),
+      .wr_row_o     (cbuf_wr_row),
+      .wr_data_o    (cbuf_wr_data),
+      .unexpected_o (unexpected),
+      .busy_o       (cpl_busy)
+  );
+
+  pyl_tl_req_cbuf u_cbuf (
+      .clk_i    (clk_i),
+      .wr_en_i  (cbuf_wr_en),
+      .wr_row_i (cbuf_wr_row),
+      .wr_data_i(cbuf_wr_data),
+      .rd_en_i  (cbuf_rd_en),
+      .rd_row_i (cbuf_rd_row),
+      .rd_data_o(cbuf_rd_data)
+  );
+
+  // ===========================================================================
+  // Response return
+  // ===========================================================================
+  pyl_tl_req_resp u_resp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .arr_valid_i   (arr_valid),
+      .arr_ready_o   (arr_ready),
+      .arr_i         (arr),
+      .rs_tag_o      (rs_tag),
+      .rs_info_i     (rs_info),
+      .rs_received_i (rs_received),
+      .rs_answered_i (rs_answered),
+      .rs_stamp_i    (rs_stamp),
+      .rs_resp_i     (rs_resp),
+      .rs_base_i     (rs_base),
+      .rs_res_i      (rs_res),
+      .rs_done_o     (rs_done),
+      .rs_done_tag_o (rs_done_tag),
+      .res_done_o    (res_done),
+      .res_done_idx_o(res_done_idx),
+      .rd_en_o       (cbuf_rd_en),
+      .rd_row_o      (cbuf_rd_row),
+      .rd_data_i     (cbuf_rd_data),
+      .p_done_i      (p_done_i),
+      .r_valid_o     (r_valid_o),
+      .r_ready_i     (r_ready_i),
+      .r_o           (r_o),
+      .b_valid_o     (b_valid_o),
+      .b_ready_i     (b_ready_i),
+      .b_o           (b_o),
+      .pb_valid_i    (pb_valid),
+      .pb_ready_o    (pb_ready),
+      .pb_i          (pb),
+      .npb_done_o    (npb_done),
+      .npb_id_o      (npb_id),
+      .txn_done_o    (txn_done),
+      .slverr_o      (slverr),
+      .decerr_o      (decerr),
+      .busy_o        (resp_busy)
+  );
+
+  // ===========================================================================
+  // Events and busy
+  // ===========================================================================
+  assign events_o = '{
+          txn_done: txn_done,
+          slverr: slverr,
+          decerr: decerr,
+          timeout: timeout,
+          unexpected: unexpected
+      };
+
+  assign busy_o = wr_busy || rd_busy || np_busy || tags_busy || cpl_busy || resp_busy;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `PYL_ASSERT_HANDSHAKE(a_p, p_valid_o, p_ready_i, p_beat_o)
+  `PYL_ASSERT_HANDSHAKE(a_np, np_valid_o, np_ready_i, np_beat_o)
+  `PYL_ASSERT_HANDSHAKE(a_b, b_valid_o, b_ready_i, b_o)
+  `PYL_ASSERT_HANDSHAKE(a_r, r_valid_o, r_ready_i, r_o)
+  `PYL_ASSERT(a_p_sop_header,
+              (p_valid_o && p_beat_o.sop) |-> p_beat_o.slots[0][7:4] inside {MSG_P_WR, MSG_P_DATA})
+  `PYL_ASSERT(
+      a_np_sop_header,
+      (np_valid_o && np_beat_o.sop) |-> np_beat_o.slots[0][7:4] inside {MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD})
+  `PYL_ASSERT(a_local_one_source, !(np_local_valid && wr_local_valid))
+  `PYL_ASSERT_KNOWN(a_known_ctrl, {aw_ready_o, w_ready_o, ar_ready_o, b_valid_o, r_valid_o,
+                                   p_valid_o, np_valid_o, cpl_ready_o, busy_o})
+  `PYL_ASSERT_KNOWN(a_known_events, events_o)
+
+endmodule

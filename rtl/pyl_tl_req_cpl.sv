@@ -1,0 +1,275 @@
+// =============================================================================
+// pyl_tl_req_cpl.sv : Requester completion intake
+// =============================================================================
+
+module pyl_tl_req_cpl
+  import pyl_tl_pkg::*;
+  import pyl_tl_req_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic      cpl_valid_i,
+    output logic      cpl_ready_o,
+    input  msg_beat_t cpl_beat_i,
+
+    // Tag lookup
+    output tag_t             lk_tag_o,
+    input  logic       [1:0] lk_state_i,
+    input  logic             lk_rx_done_i,
+    input  tag_info_t        lk_info_i,
+    input  logic       [4:0] lk_received_i,
+    input  cbuf_addr_t       lk_base_i,
+
+    // Tag updates
+    output logic                     ik_active_o,
+    output tag_t                     ik_tag_o,
+    output logic                     up_valid_o,
+    output tag_t                     up_tag_o,
+    output logic [              3:0] up_beat_o,
+    output logic [              4:0] up_nbeats_o,
+    output logic                     up_last_o,
+    output logic [      STAMP_W-1:0] up_stamp_o,
+    output logic [2*CHUNK_SLOTS-1:0] up_resp_o,
+    output logic                     late_last_o,
+    output tag_t                     late_tag_o,
+
+    // Completion buffer writes
+    output logic  [CBUF_BANKS-1:0] wr_en_o,
+    output logic  [CBUF_ROW_W-1:0] wr_row_o [CBUF_BANKS],
+    output slot_t                  wr_data_o[CBUF_BANKS],
+
+    output logic unexpected_o,
+    output logic busy_o
+);
+
+  `include "pyl_assert.svh"
+
+  typedef enum logic [1:0] {
+    TAKE_GOOD,
+    TAKE_LATE,
+    TAKE_BAD
+  } take_e;
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+  // The ready stays high out of reset; the intake keeps up at four slots a cycle.
+  logic      ready_q;
+  logic      in_valid_q;
+  msg_beat_t in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q    <= 1'b0;
+      in_valid_q <= 1'b0;
+    end else begin
+      ready_q    <= 1'b1;
+      in_valid_q <= cpl_valid_i && ready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_valid_i && ready_q) begin
+      in_q <= cpl_beat_i;
+    end
+  end
+
+  assign cpl_ready_o = ready_q;
+
+  // ===========================================================================
+  // Header check
+  // ===========================================================================
+  cpl_hdr_t       hdr;
+  logic     [2:0] spb;
+  logic     [4:0] beat_end;
+  logic           kind_ok;
+  logic           good;
+  logic           late;
+  take_e          take_new;
+
+  assign hdr = in_q.slots[0];
+  assign lk_tag_o = tag_t'(hdr.common.tag);
+  assign spb = beat_slots(lk_info_i.size);
+  assign beat_end = 5'(hdr.common.beat) + hdr.common.nbeats;
+  assign kind_ok  = lk_info_i.is_write ? hdr.common.mtype == MSG_CPL_WR
+                                       : hdr.common.mtype == MSG_CPL_RD;
+
+  always_comb begin
+    good = lk_state_i == 2'd1 && !lk_rx_done_i && kind_ok
+        && hdr.common.tag[TAG_FIELD_W-1:TAG_W] == '0 && hdr.common.id == lk_info_i.id;
+    if (lk_info_i.is_write) begin
+      good = good && hdr.common.last;
+    end else begin
+      good = good && hdr.common.nbeats != '0 && hdr.common.nbeats <=
+          5'(chunk_beats(lk_info_i.size)) && 5'(hdr.common.beat) == lk_received_i && beat_end <=
+          5'(lk_info_i.axlen) + 5'd1 && hdr.common.last == (beat_end == 5'(lk_info_i.axlen) + 5'd1);
+    end
+    late = lk_state_i == 2'd2 && !lk_rx_done_i && kind_ok
+        && hdr.common.tag[TAG_FIELD_W-1:TAG_W] == '0;
+    take_new = good ? TAKE_GOOD : (late ? TAKE_LATE : TAKE_BAD);
+  end
+
+  // ===========================================================================
+  // Message context
+  // ===========================================================================
+  logic ctx_active_d, ctx_active_q;
+  take_e ctx_take_d, ctx_take_q;
+  tag_t ctx_tag_d, ctx_tag_q;
+  cbuf_addr_t ctx_base_d, ctx_base_q;
+  logic [3:0] ctx_index_d, ctx_index_q;
+  logic [3:0] ctx_limit_d, ctx_limit_q;
+  logic [3:0] ctx_beat_d, ctx_beat_q;
+  logic [4:0] ctx_nbeats_d, ctx_nbeats_q;
+  logic ctx_last_d, ctx_last_q;
+  logic [STAMP_W-1:0] ctx_stamp_d, ctx_stamp_q;
+  logic [2*CHUNK_SLOTS-1:0] ctx_resp_d, ctx_resp_q;
+
+  logic       sop_here;
+  logic [2:0] first_data;
+  logic [3:0] index_after;
+  logic       finish;
+
+  assign sop_here   = in_valid_q && in_q.sop;
+  assign first_data = in_q.sop ? 3'd1 : 3'd0;
+
+  always_comb begin
+    ctx_active_d = ctx_active_q;
+    ctx_take_d   = ctx_take_q;
+    ctx_tag_d    = ctx_tag_q;
+    ctx_base_d   = ctx_base_q;
+    ctx_index_d  = ctx_index_q;
+    ctx_limit_d  = ctx_limit_q;
+    ctx_beat_d   = ctx_beat_q;
+    ctx_nbeats_d = ctx_nbeats_q;
+    ctx_last_d   = ctx_last_q;
+    ctx_stamp_d  = ctx_stamp_q;
+    ctx_resp_d   = ctx_resp_q;
+
+    if (sop_here) begin
+      ctx_active_d = 1'b1;
+      ctx_take_d   = take_new;
+      ctx_tag_d    = lk_tag_o;
+      ctx_base_d   = lk_base_i + cbuf_addr_t'(5'(hdr.common.beat) * 5'(spb));
+      ctx_index_d  = '0;
+      ctx_limit_d  = lk_info_i.is_write ? 4'd0 : 4'(hdr.common.nbeats * 5'(spb));
+      ctx_beat_d   = hdr.common.beat;
+      ctx_nbeats_d = lk_info_i.is_write ? 5'd1 : hdr.common.nbeats;
+      ctx_last_d   = hdr.common.last;
+      ctx_stamp_d  = in_q.stamp;
+      ctx_resp_d   = hdr.resp[2*CHUNK_SLOTS-1:0];
+    end
+    if (in_valid_q && (ctx_active_q || in_q.sop)) begin
+      ctx_index_d = ctx_index_d + 4'(in_q.count) - 4'(first_data);
+    end
+    if (finish) begin
+      ctx_active_d = 1'b0;
+    end
+  end
+
+  assign index_after = ctx_index_d;
+  assign finish      = in_valid_q && in_q.eop && (ctx_active_q || in_q.sop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_active_q <= 1'b0;
+      ctx_take_q   <= TAKE_BAD;
+      ctx_tag_q    <= '0;
+      ctx_base_q   <= '0;
+      ctx_index_q  <= '0;
+      ctx_limit_q  <= '0;
+      ctx_beat_q   <= '0;
+      ctx_nbeats_q <= '0;
+      ctx_last_q   <= 1'b0;
+      ctx_stamp_q  <= '0;
+      ctx_resp_q   <= '0;
+    end else begin
+      ctx_active_q <= ctx_active_d;
+      ctx_take_q   <= ctx_take_d;
+      ctx_tag_q    <= ctx_tag_d;
+      ctx_base_q   <= ctx_base_d;
+      ctx_index_q  <= ctx_index_d;
+      ctx_limit_q  <= ctx_limit_d;
+      ctx_beat_q   <= ctx_beat_d;
+      ctx_nbeats_q <= ctx_nbeats_d;
+      ctx_last_q   <= ctx_last_d;
+      ctx_stamp_q  <= ctx_stamp_d;
+      ctx_resp_q   <= ctx_resp_d;
+    end
+  end
+
+  // ===========================================================================
+  // Data slots to the completion buffer
+  // ===========================================================================
+  // Slot s of this beat is data slot index + s - first_data, placed at the
+  // chunk's base plus that index. Four consecutive slots hit four banks.
+  logic [3:0] index_now;
+
+  assign index_now = in_q.sop ? 4'd0 : ctx_index_q;
+
+  always_comb begin
+    wr_en_o = '0;
+    for (int b = 0; b < CBUF_BANKS; b++) begin
+      wr_row_o[b]  = '0;
+      wr_data_o[b] = '0;
+    end
+    for (int s = 0; s < BEAT_SLOTS; s++) begin
+      logic [4:0] data_index;
+      cbuf_addr_t addr;
+      data_index = 5'(index_now) + 5'(s) - 5'(first_data);
+      addr = ctx_base_d + cbuf_addr_t'(data_index);
+      if (in_valid_q && (ctx_active_q || in_q.sop) && ctx_take_d == TAKE_GOOD
+          && s >= int'(first_data) && s < int'(in_q.count) && data_index < 5'(ctx_limit_d)) begin
+        wr_en_o[addr[1:0]]   = 1'b1;
+        wr_row_o[addr[1:0]]  = addr[CBUF_ADDR_W-1:2];
+        wr_data_o[addr[1:0]] = in_q.slots[s];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Chunk end
+  // ===========================================================================
+  logic count_ok;
+
+  assign count_ok    = index_after == ctx_limit_d;
+  assign up_valid_o  = finish && !in_q.abort && ctx_take_d == TAKE_GOOD && count_ok;
+  assign up_tag_o    = ctx_tag_d;
+  assign up_beat_o   = ctx_beat_d;
+  assign up_nbeats_o = ctx_nbeats_d;
+  assign up_last_o   = ctx_last_d;
+  assign up_stamp_o  = ctx_stamp_d;
+  assign up_resp_o   = ctx_resp_d;
+  assign late_last_o = finish && !in_q.abort && ctx_take_d == TAKE_LATE && ctx_last_d;
+  assign late_tag_o  = ctx_tag_d;
+
+  assign ik_active_o = (in_valid_q && in_q.sop) || ctx_active_q;
+  assign ik_tag_o    = ctx_tag_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unexpected_o <= 1'b0;
+    end else begin
+      unexpected_o <= finish && !in_q.abort
+                   && (ctx_take_d == TAKE_BAD || (ctx_take_d == TAKE_GOOD && !count_ok));
+    end
+  end
+
+  // Fields the intake does not check
+  logic unused_fields;
+  assign unused_fields = ^{lk_info_i.lane0, lk_info_i.wrap_mask, lk_info_i.relaxed,
+                           lk_info_i.burst_last, hdr.reserved_hi, hdr.reserved_lo};
+
+  assign busy_o = in_valid_q || ctx_active_q || unexpected_o;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `PYL_ASSERT(a_ready_high, cpl_valid_i |-> cpl_ready_o)
+  `PYL_ASSERT(a_count, in_valid_q |-> in_q.count != '0 && 32'(in_q.count) <= BEAT_SLOTS)
+  `PYL_ASSERT(a_sop_starts, (in_valid_q && !in_q.sop) |-> ctx_active_q)
+  `PYL_ASSERT_KNOWN(a_known_ctrl, {cpl_ready_o, up_valid_o, late_last_o, unexpected_o})
+  `PYL_COVER(c_late, late_last_o)
+  `PYL_COVER(c_unexpected, unexpected_o)
+
+endmodule

@@ -1,0 +1,368 @@
+// =============================================================================
+// pyl_tl_req_resp.sv : Requester R and B return
+// =============================================================================
+
+module pyl_tl_req_resp
+  import pyl_tl_pkg::*;
+  import pyl_tl_req_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Arrival order
+    input  logic    arr_valid_i,
+    output logic    arr_ready_o,
+    input  arrive_t arr_i,
+
+    // Tag queries and releases
+    output tag_t                     rs_tag_o,
+    input  tag_info_t                rs_info_i,
+    input  logic       [        4:0] rs_received_i,
+    input  logic                     rs_answered_i,
+    input  logic       [STAMP_W-1:0] rs_stamp_i,
+    input  logic       [       31:0] rs_resp_i,
+    input  cbuf_addr_t               rs_base_i,
+    input  res_t                     rs_res_i,
+    output logic                     rs_done_o,
+    output tag_t                     rs_done_tag_o,
+    output logic                     res_done_o,
+    output res_t                     res_done_idx_o,
+
+    // Completion buffer reads
+    output logic  [CBUF_BANKS-1:0] rd_en_o,
+    output logic  [CBUF_ROW_W-1:0] rd_row_o [CBUF_BANKS],
+    input  slot_t                  rd_data_i[CBUF_BANKS],
+
+    input logic [STAMP_W-1:0] p_done_i,
+
+    // AXI4 R and B
+    output logic   r_valid_o,
+    input  logic   r_ready_i,
+    output axi_r_t r_o,
+    output logic   b_valid_o,
+    input  logic   b_ready_i,
+    output axi_b_t b_o,
+
+    // Posted answers
+    input  logic     pb_valid_i,
+    output logic     pb_ready_o,
+    input  b_entry_t pb_i,
+
+    // Non-posted answer taken
+    output logic                npb_done_o,
+    output logic [ID_MAX_W-1:0] npb_id_o,
+
+    output logic txn_done_o,
+    output logic slverr_o,
+    output logic decerr_o,
+    output logic busy_o
+);
+
+  `include "pyl_assert.svh"
+
+  typedef struct packed {
+    logic [ID_MAX_W-1:0] id;
+    logic [1:0]          resp;
+    logic                last;
+    logic [5:0]          lane;
+    logic [2:0]          size;
+    logic                has_data;
+    logic [1:0]          rotate;
+  } r_pipe_t;
+
+  // ===========================================================================
+  // Current entry
+  // ===========================================================================
+  logic cur_valid_d, cur_valid_q;
+  arrive_t cur_d, cur_q;
+  logic [7:0] beat_d, beat_q;
+
+  logic       is_read;
+  logic [3:0] txn_beat;
+  logic       avail;
+  logic       wait_ok;
+  logic       data_beat;
+  logic       fill_beat;
+  logic       last_beat;
+  logic       issue;
+  logic       finish;
+  logic [1:0] beat_resp;
+  logic       pipe_ok;
+  logic       npb_room;
+  logic       b_push;
+  logic [1:0] acc_d, acc_q;
+  logic [1:0] b_push_resp;
+
+  assign rs_tag_o = cur_q.tag;
+  assign is_read  = !cur_q.is_write;
+  assign txn_beat = beat_q[3:0];
+
+  always_comb begin
+    avail     = 1'b0;
+    wait_ok   = 1'b1;
+    data_beat = 1'b0;
+    fill_beat = 1'b0;
+    last_beat = 1'b0;
+    beat_resp = RESP_SLVERR;
+    if (cur_q.is_local) begin
+      fill_beat = 1'b1;
+      last_beat = cur_q.is_write || beat_q == cur_q.local_answer.beats_m1;
+    end else begin
+      avail     = 5'(txn_beat) < rs_received_i;
+      wait_ok   = rs_info_i.relaxed || stamp_ok(p_done_i, rs_stamp_i);
+      data_beat = avail && wait_ok;
+      fill_beat = !avail && rs_answered_i;
+      last_beat = rs_info_i.is_write || txn_beat == rs_info_i.axlen;
+      if (data_beat) begin
+        beat_resp = rs_resp_i[{txn_beat, 1'b0}+:2];
+      end
+    end
+  end
+
+  // Writes feed the B queue, reads the R pipeline
+  assign issue = cur_valid_q && (data_beat || fill_beat) && (is_read ? pipe_ok : npb_room);
+  assign finish = issue && last_beat;
+
+  assign arr_ready_o = !cur_valid_q || finish;
+
+  always_comb begin
+    cur_valid_d = cur_valid_q;
+    cur_d       = cur_q;
+    beat_d      = beat_q;
+    if (issue) begin
+      beat_d = beat_q + 8'd1;
+    end
+    if (finish) begin
+      cur_valid_d = 1'b0;
+    end
+    if (arr_valid_i && arr_ready_o) begin
+      cur_valid_d = 1'b1;
+      cur_d       = arr_i;
+      beat_d      = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_q       <= '0;
+      beat_q      <= '0;
+    end else begin
+      cur_valid_q <= cur_valid_d;
+      cur_q       <= cur_d;
+      beat_q      <= beat_d;
+    end
+  end
+
+  assign rs_done_o      = finish && !cur_q.is_local;
+  assign rs_done_tag_o  = cur_q.tag;
+  assign res_done_o     = finish && !cur_q.is_local && is_read;
+  assign res_done_idx_o = rs_res_i;
+
+  // ===========================================================================
+  // Completion buffer read
+  // ===========================================================================
+  cbuf_addr_t slot_addr;
+
+  assign slot_addr = rs_base_i + cbuf_addr_t'(9'(txn_beat) * 9'(beat_slots(rs_info_i.size)));
+
+  always_comb begin
+    for (int b = 0; b < CBUF_BANKS; b++) begin
+      rd_en_o[b]  = issue && is_read && data_beat;
+      rd_row_o[b] = CBUF_ROW_W'((slot_addr + cbuf_addr_t'((b - int'(slot_addr[1:0])) & 3)) >> 2);
+    end
+  end
+
+  // ===========================================================================
+  // R pipeline
+  // ===========================================================================
+  logic    pipe_valid_q;
+  r_pipe_t pipe_q;
+  r_pipe_t pipe_d;
+  logic    r_valid_q;
+  axi_r_t  r_q;
+  logic    out_free;
+  logic    pipe_move;
+
+  assign out_free  = !r_valid_q || r_ready_i;
+  assign pipe_move = pipe_valid_q && out_free;
+  assign pipe_ok   = !pipe_valid_q || pipe_move;
+
+  always_comb begin
+    pipe_d          = '0;
+    pipe_d.resp     = (beat_resp == RESP_EXOKAY) ? RESP_OKAY : beat_resp;
+    pipe_d.has_data = data_beat;
+    pipe_d.rotate   = slot_addr[1:0];
+    if (cur_q.is_local) begin
+      pipe_d.id   = cur_q.local_answer.id;
+      pipe_d.last = last_beat;
+    end else begin
+      pipe_d.id   = rs_info_i.id;
+      pipe_d.last = last_beat && rs_info_i.burst_last;
+      pipe_d.lane = beat_lane(rs_info_i.lane0, txn_beat, rs_info_i.size, rs_info_i.wrap_mask);
+      pipe_d.size = rs_info_i.size;
+    end
+  end
+
+  // Container placed on the lanes of its beat
+  logic [DATA_W-1:0] container;
+  logic [DATA_W-1:0] placed;
+  logic [STRB_W-1:0] byte_mask;
+
+  always_comb begin
+    for (int s = 0; s < BEAT_SLOTS; s++) begin
+      container[s*SLOT_W+:SLOT_W] = rd_data_i[(s+int'(pipe_q.rotate))%CBUF_BANKS];
+    end
+    byte_mask = (pipe_q.size >= 3'd6) ? '1 : STRB_W'((65'd1 << (7'd1 << pipe_q.size)) - 65'd1);
+    for (int b = 0; b < STRB_W; b++) begin
+      if (!byte_mask[b]) begin
+        container[b*8+:8] = 8'h00;
+      end
+    end
+    placed = pipe_q.has_data ? (container << {pipe_q.lane, 3'b000}) : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= 1'b0;
+      r_valid_q    <= 1'b0;
+    end else begin
+      if (pipe_ok) begin
+        pipe_valid_q <= issue && is_read;
+      end
+      if (out_free) begin
+        r_valid_q <= pipe_valid_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pipe_ok && issue && is_read) begin
+      pipe_q <= pipe_d;
+    end
+    if (pipe_move) begin
+      r_q <= '{id: pipe_q.id, data: placed, resp: pipe_q.resp, last: pipe_q.last};
+    end
+  end
+
+  assign r_valid_o = r_valid_q;
+  assign r_o       = r_q;
+
+  // ===========================================================================
+  // Write answers
+  // ===========================================================================
+  // Transactions of one non-posted burst arrive in issue order, so one
+  // accumulator holds the worst response of the burst in progress.
+  logic           npb_valid;
+  logic           npb_pop;
+  b_entry_t       npb_head;
+  logic           npb_ready;
+  logic           burst_end;
+  logic     [1:0] npb_count;
+
+  assign burst_end   = cur_q.is_local || rs_info_i.burst_last;
+  assign b_push      = issue && !is_read && burst_end;
+  assign b_push_resp = worse(acc_q, beat_resp);
+  assign npb_room    = npb_ready;
+
+  always_comb begin
+    acc_d = acc_q;
+    if (issue && !is_read) begin
+      acc_d = burst_end ? RESP_OKAY : b_push_resp;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q <= RESP_OKAY;
+    end else begin
+      acc_q <= acc_d;
+    end
+  end
+
+  pyl_tl_req_fifo #(
+      .data_t(b_entry_t),
+      .DEPTH (2)
+  ) u_npb_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(b_push),
+      .ready_o(npb_ready),
+      .data_i(
+      '{
+          from_np: 1'b1,
+          id: cur_q.is_local ? cur_q.local_answer.id : rs_info_i.id,
+          resp: b_push_resp
+      }
+      ),
+      .valid_o(npb_valid),
+      .ready_i(npb_pop),
+      .data_o(npb_head),
+      .count_o(npb_count)
+  );
+
+  // ===========================================================================
+  // B channel
+  // ===========================================================================
+  logic     b_valid_q;
+  b_entry_t b_q;
+  logic     b_free;
+
+  assign b_free     = !b_valid_q || b_ready_i;
+  assign pb_ready_o = b_free;
+  assign npb_pop    = b_free && !pb_valid_i && npb_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_q       <= '0;
+    end else if (b_free) begin
+      b_valid_q <= pb_valid_i || npb_valid;
+      b_q       <= pb_valid_i ? pb_i : npb_head;
+    end
+  end
+
+  assign b_valid_o  = b_valid_q;
+  assign b_o        = '{id: b_q.id, resp: b_q.resp};
+  assign npb_done_o = b_valid_q && b_ready_i && b_q.from_np;
+  assign npb_id_o   = b_q.id;
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+  logic r_take;
+  logic b_take;
+
+  assign r_take = r_valid_q && r_ready_i;
+  assign b_take = b_valid_q && b_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      txn_done_o <= 1'b0;
+      slverr_o   <= 1'b0;
+      decerr_o   <= 1'b0;
+    end else begin
+      txn_done_o <= (r_take && r_q.last) || b_take;
+      slverr_o   <= (r_take && r_q.resp == RESP_SLVERR) || (b_take && b_q.resp == RESP_SLVERR);
+      decerr_o   <= (r_take && r_q.resp == RESP_DECERR) || (b_take && b_q.resp == RESP_DECERR);
+    end
+  end
+
+  assign busy_o = cur_valid_q || pipe_valid_q || r_valid_q || b_valid_q || npb_valid
+                  || acc_q != RESP_OKAY || txn_done_o || slverr_o || decerr_o;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `PYL_ASSERT_HANDSHAKE(a_r, r_valid_o, r_ready_i, r_o)
+  `PYL_ASSERT_HANDSHAKE(a_b, b_valid_o, b_ready_i, b_o)
+  `PYL_ASSERT(a_npb_bound, npb_count <= 2'd2)
+  `PYL_ASSERT(a_npb_room, b_push |-> npb_ready)
+  `PYL_ASSERT(
+      a_local_read_bound,
+      (cur_valid_q && cur_q.is_local && !cur_q.is_write) |-> beat_q <= cur_q.local_answer.beats_m1)
+  `PYL_ASSERT_KNOWN(a_known_ctrl, {r_valid_o, b_valid_o, arr_ready_o, busy_o})
+  `PYL_COVER(c_stamp_wait, cur_valid_q && !cur_q.is_local && avail && !wait_ok)
+  `PYL_COVER(c_fill, issue && fill_beat && !cur_q.is_local)
+
+endmodule

@@ -1,0 +1,502 @@
+// =============================================================================
+// pyl_tl_req_tags.sv : Requester tags, room ring and completion timer
+// =============================================================================
+
+module pyl_tl_req_tags
+  import pyl_tl_pkg::*;
+  import pyl_tl_req_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                 session_up_i,
+    input logic                 session_end_i,
+    input logic [TIMEOUT_W-1:0] cpl_timeout_i,
+
+    // Allocation, from the NP arbiter
+    output logic                        tag_avail_o,
+    output tag_t                        tag_next_o,
+    input  logic      [TXN_SLOTS_W-1:0] room_slots_i,
+    output logic                        room_ok_o,
+    input  logic                        alloc_valid_i,
+    input  logic                        alloc_read_i,
+    input  tag_info_t                   alloc_info_i,
+    input  logic                        append_valid_i,
+    input  tag_t                        append_tag_i,
+    input  logic                        np_idle_i,
+
+    // Lookup and updates, from the completion intake
+    input  tag_t                           lk_tag_i,
+    output logic       [              1:0] lk_state_o,
+    output logic                           lk_rx_done_o,
+    output tag_info_t                      lk_info_o,
+    output logic       [              4:0] lk_received_o,
+    output cbuf_addr_t                     lk_base_o,
+    input  logic                           ik_active_i,
+    input  tag_t                           ik_tag_i,
+    input  logic                           up_valid_i,
+    input  tag_t                           up_tag_i,
+    input  logic       [              3:0] up_beat_i,
+    input  logic       [              4:0] up_nbeats_i,
+    input  logic                           up_last_i,
+    input  logic       [      STAMP_W-1:0] up_stamp_i,
+    input  logic       [2*CHUNK_SLOTS-1:0] up_resp_i,
+    input  logic                           late_last_i,
+    input  tag_t                           late_tag_i,
+
+    // Queries and releases, from the response path
+    input  tag_t                     rs_tag_i,
+    output tag_info_t                rs_info_o,
+    output logic       [        4:0] rs_received_o,
+    output logic                     rs_answered_o,
+    output logic       [STAMP_W-1:0] rs_stamp_o,
+    output logic       [       31:0] rs_resp_o,
+    output cbuf_addr_t               rs_base_o,
+    output res_t                     rs_res_o,
+    input  logic                     rs_done_i,
+    input  tag_t                     rs_done_tag_i,
+    input  logic                     res_done_i,
+    input  res_t                     res_done_idx_i,
+
+    // Arrival order
+    output logic    arr_valid_o,
+    input  logic    arr_ready_i,
+    output arrive_t arr_o,
+
+    // Local answers
+    input  logic   local_wr_valid_i,
+    output logic   local_wr_ready_o,
+    input  local_t local_wr_i,
+    input  logic   local_rd_valid_i,
+    output logic   local_rd_ready_o,
+    input  local_t local_rd_i,
+
+    output logic       timeout_o,
+    output logic [7:0] tags_used_o,
+    output logic       busy_o
+);
+
+  `include "pyl_assert.svh"
+
+  localparam logic [1:0] TAG_FREE = 2'd0;
+  localparam logic [1:0] TAG_OUT = 2'd1;
+  localparam logic [1:0] TAG_RETIRED = 2'd2;
+  localparam int unsigned ARR_CNT_W = $clog2(ARRIVE_DEPTH) + 1;
+
+  // ===========================================================================
+  // Tag table
+  // ===========================================================================
+  logic       [          1:0] state_d   [TAGS];
+  logic       [          1:0] state_q   [TAGS];
+  tag_info_t                  info_q    [TAGS];
+  cbuf_addr_t                 base_q    [TAGS];
+  res_t                       res_q     [TAGS];
+  logic       [          4:0] received_d[TAGS];
+  logic       [          4:0] received_q[TAGS];
+  logic       [  STAMP_W-1:0] stamp_q   [TAGS];
+  logic       [         31:0] resp_d    [TAGS];
+  logic       [         31:0] resp_q    [TAGS];
+  logic       [TIMEOUT_W-1:0] issue_q   [TAGS];
+  logic [TAGS-1:0] rx_done_d, rx_done_q;
+  logic [TAGS-1:0] answered_d, answered_q;
+  logic [TAGS-1:0] queued_d, queued_q;
+  logic [TAGS-1:0] r_done_d, r_done_q;
+  logic [TAGS-1:0] free_vec;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      free_vec[t] = state_q[t] == TAG_FREE;
+    end
+  end
+
+  always_comb begin
+    tag_next_o = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      if (free_vec[t]) begin
+        tag_next_o = tag_t'(t);
+      end
+    end
+  end
+
+  assign tag_avail_o = |free_vec;
+
+  // ===========================================================================
+  // Room ring and reservations
+  // ===========================================================================
+  logic [ROOM_W-1:0] alloc_ptr_d, alloc_ptr_q;
+  logic [ROOM_W-1:0] free_ptr_d, free_ptr_q;
+  logic [TXN_SLOTS_W-1:0] res_size_q[RES_ENTRIES];
+  logic [RES_ENTRIES-1:0] res_done_d, res_done_q;
+  res_t res_head_d, res_head_q;
+  res_t res_tail_d, res_tail_q;
+  logic [RES_W:0] res_count_d, res_count_q;
+  logic [ROOM_W-1:0] room_used;
+  logic              res_release;
+
+  assign room_used = alloc_ptr_q - free_ptr_q;
+  assign room_ok_o   = (ROOM_W'(CBUF_SLOTS) - room_used >= ROOM_W'(room_slots_i))
+                     && res_count_q < (RES_W + 1)'(RES_ENTRIES);
+  assign res_release = res_count_q != '0 && res_done_q[res_head_q];
+
+  always_comb begin
+    alloc_ptr_d = alloc_ptr_q;
+    free_ptr_d  = free_ptr_q;
+    res_done_d  = res_done_q;
+    res_head_d  = res_head_q;
+    res_tail_d  = res_tail_q;
+    res_count_d = res_count_q;
+
+    if (res_done_i) begin
+      res_done_d[res_done_idx_i] = 1'b1;
+    end
+    if (res_release) begin
+      free_ptr_d  = free_ptr_q + ROOM_W'(res_size_q[res_head_q]);
+      res_head_d  = res_head_q + res_t'(1);
+      res_count_d = res_count_d - (RES_W + 1)'(1);
+    end
+    if (alloc_valid_i && alloc_read_i) begin
+      alloc_ptr_d            = alloc_ptr_q + ROOM_W'(room_slots_i);
+      res_done_d[res_tail_q] = 1'b0;
+      res_tail_d             = res_tail_q + res_t'(1);
+      res_count_d            = res_count_d + (RES_W + 1)'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_ptr_q <= '0;
+      free_ptr_q  <= '0;
+      res_done_q  <= '0;
+      res_head_q  <= '0;
+      res_tail_q  <= '0;
+      res_count_q <= '0;
+    end else begin
+      alloc_ptr_q <= alloc_ptr_d;
+      free_ptr_q  <= free_ptr_d;
+      res_done_q  <= res_done_d;
+      res_head_q  <= res_head_d;
+      res_tail_q  <= res_tail_d;
+      res_count_q <= res_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i && alloc_read_i) begin
+      res_size_q[res_tail_q] <= room_slots_i;
+    end
+  end
+
+  // ===========================================================================
+  // Issue order list
+  // ===========================================================================
+  // Doubly linked in flops, so a completion can unlink any tag while the
+  // timer looks only at the oldest one.
+  tag_t next_d[TAGS];
+  tag_t next_q[TAGS];
+  tag_t prev_d[TAGS];
+  tag_t prev_q[TAGS];
+  tag_t head_d, head_q;
+  tag_t tail_d, tail_q;
+  logic [TAG_W:0] list_count_d, list_count_q;
+  logic unlink;
+  tag_t unlink_tag;
+
+  always_comb begin
+    tag_t link_prev;
+    tag_t link_next;
+    next_d       = next_q;
+    prev_d       = prev_q;
+    head_d       = head_q;
+    tail_d       = tail_q;
+    list_count_d = list_count_q;
+    link_prev    = prev_q[unlink_tag];
+    link_next    = next_q[unlink_tag];
+
+    if (unlink) begin
+      if (head_q == unlink_tag) begin
+        head_d = link_next;
+      end else begin
+        next_d[link_prev] = link_next;
+      end
+      if (tail_q == unlink_tag) begin
+        tail_d = link_prev;
+      end else begin
+        prev_d[link_next] = link_prev;
+      end
+      list_count_d = list_count_d - (TAG_W + 1)'(1);
+    end
+
+    if (append_valid_i) begin
+      if (list_count_d == '0) begin
+        head_d = append_tag_i;
+      end else begin
+        next_d[tail_d]       = append_tag_i;
+        prev_d[append_tag_i] = tail_d;
+      end
+      tail_d       = append_tag_i;
+      list_count_d = list_count_d + (TAG_W + 1)'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q       <= '0;
+      tail_q       <= '0;
+      list_count_q <= '0;
+      for (int t = 0; t < TAGS; t++) begin
+        next_q[t] <= '0;
+        prev_q[t] <= '0;
+      end
+    end else begin
+      head_q       <= head_d;
+      tail_q       <= tail_d;
+      list_count_q <= list_count_d;
+      next_q       <= next_d;
+      prev_q       <= prev_d;
+    end
+  end
+
+  // ===========================================================================
+  // Completion timer
+  // ===========================================================================
+  logic [TIMEOUT_W-1:0] now_q;
+  logic [TIMEOUT_W-1:0] head_age;
+  logic                 head_expired;
+  logic                 retire;
+
+  assign head_age = now_q - issue_q[head_q];
+  assign head_expired = !session_up_i || (cpl_timeout_i != '0 && head_age >= cpl_timeout_i);
+  assign retire       = list_count_q != '0 && head_expired && !up_valid_i
+                      && !(ik_active_i && ik_tag_i == head_q);
+
+  assign unlink = retire || (up_valid_i && up_last_i);
+  assign unlink_tag = retire ? head_q : up_tag_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q     <= '0;
+      timeout_o <= 1'b0;
+    end else begin
+      now_q     <= now_q + TIMEOUT_W'(1);
+      timeout_o <= retire && session_up_i;
+    end
+  end
+
+  // ===========================================================================
+  // Arrival order
+  // ===========================================================================
+  logic                    arr_push;
+  arrive_t                 arr_entry;
+  logic    [ARR_CNT_W-1:0] arr_count;
+  logic                    arr_fifo_ready;
+  logic                    first_chunk;
+  logic                    retire_push;
+  logic                    local_ok;
+
+  assign first_chunk = up_valid_i && !queued_q[up_tag_i];
+  assign retire_push = retire && !queued_q[head_q];
+  assign local_ok    = list_count_q == '0 && np_idle_i && !up_valid_i && !retire
+                     && arr_count < ARR_CNT_W'(TAGS);
+
+  assign local_wr_ready_o = local_ok;
+  assign local_rd_ready_o = local_ok && !local_wr_valid_i;
+
+  always_comb begin
+    arr_push  = 1'b0;
+    arr_entry = '0;
+    if (first_chunk) begin
+      arr_push           = 1'b1;
+      arr_entry.tag      = up_tag_i;
+      arr_entry.is_write = info_q[up_tag_i].is_write;
+    end else if (retire_push) begin
+      arr_push           = 1'b1;
+      arr_entry.tag      = head_q;
+      arr_entry.is_write = info_q[head_q].is_write;
+    end else if (local_wr_valid_i && local_ok) begin
+      arr_push               = 1'b1;
+      arr_entry.is_local     = 1'b1;
+      arr_entry.is_write     = 1'b1;
+      arr_entry.local_answer = local_wr_i;
+    end else if (local_rd_valid_i && local_ok) begin
+      arr_push               = 1'b1;
+      arr_entry.is_local     = 1'b1;
+      arr_entry.local_answer = local_rd_i;
+    end
+  end
+
+  pyl_tl_req_fifo #(
+      .data_t(arrive_t),
+      .DEPTH (ARRIVE_DEPTH)
+  ) u_arrive_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(arr_push),
+      .ready_o(arr_fifo_ready),
+      .data_i (arr_entry),
+      .valid_o(arr_valid_o),
+      .ready_i(arr_ready_i),
+      .data_o (arr_o),
+      .count_o(arr_count)
+  );
+
+  // ===========================================================================
+  // Tag state
+  // ===========================================================================
+  always_comb begin
+    logic [31:0] chunk_mask;
+    logic [31:0] chunk_resp;
+    state_d    = state_q;
+    received_d = received_q;
+    resp_d     = resp_q;
+    rx_done_d  = rx_done_q;
+    answered_d = answered_q;
+    queued_d   = queued_q;
+    r_done_d   = r_done_q;
+    chunk_mask = ((32'd1 << {up_nbeats_i, 1'b0}) - 32'd1) << {up_beat_i, 1'b0};
+    chunk_resp = 32'(up_resp_i) << {up_beat_i, 1'b0};
+
+    // Session end frees tags still waiting for a late completion
+    if (session_end_i) begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (state_q[t] == TAG_RETIRED) begin
+          rx_done_d[t] = 1'b1;
+        end
+      end
+    end
+
+    if (up_valid_i) begin
+      received_d[up_tag_i] = received_q[up_tag_i] + up_nbeats_i;
+      resp_d[up_tag_i]     = (resp_q[up_tag_i] & ~chunk_mask) | (chunk_resp & chunk_mask);
+      queued_d[up_tag_i]   = 1'b1;
+      if (up_last_i) begin
+        rx_done_d[up_tag_i] = 1'b1;
+      end
+    end
+
+    if (late_last_i) begin
+      rx_done_d[late_tag_i] = 1'b1;
+    end
+
+    if (retire) begin
+      state_d[head_q]    = TAG_RETIRED;
+      answered_d[head_q] = 1'b1;
+      queued_d[head_q]   = 1'b1;
+      if (!session_up_i) begin
+        rx_done_d[head_q] = 1'b1;
+      end
+    end
+
+    if (rs_done_i) begin
+      r_done_d[rs_done_tag_i] = 1'b1;
+    end
+
+    for (int t = 0; t < TAGS; t++) begin
+      if (state_q[t] != TAG_FREE && rx_done_q[t] && r_done_q[t]) begin
+        state_d[t] = TAG_FREE;
+      end
+    end
+
+    if (alloc_valid_i) begin
+      state_d[tag_next_o]    = TAG_OUT;
+      received_d[tag_next_o] = '0;
+      resp_d[tag_next_o]     = '0;
+      rx_done_d[tag_next_o]  = 1'b0;
+      answered_d[tag_next_o] = 1'b0;
+      queued_d[tag_next_o]   = 1'b0;
+      r_done_d[tag_next_o]   = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_done_q  <= '0;
+      answered_q <= '0;
+      queued_q   <= '0;
+      r_done_q   <= '0;
+      for (int t = 0; t < TAGS; t++) begin
+        state_q[t]    <= TAG_FREE;
+        received_q[t] <= '0;
+        resp_q[t]     <= '0;
+      end
+    end else begin
+      rx_done_q  <= rx_done_d;
+      answered_q <= answered_d;
+      queued_q   <= queued_d;
+      r_done_q   <= r_done_d;
+      state_q    <= state_d;
+      received_q <= received_d;
+      resp_q     <= resp_d;
+    end
+  end
+
+  // Fields written once per allocation, qualified by the tag state
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) begin
+      info_q[tag_next_o] <= alloc_info_i;
+      base_q[tag_next_o] <= alloc_ptr_q[CBUF_ADDR_W-1:0];
+      res_q[tag_next_o]  <= res_tail_q;
+    end
+    if (up_valid_i) begin
+      stamp_q[up_tag_i] <= up_stamp_i;
+    end
+    if (append_valid_i) begin
+      issue_q[append_tag_i] <= now_q;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  logic [7:0] used_d, used_q;
+
+  always_comb begin
+    used_d = '0;
+    for (int t = 0; t < TAGS; t++) begin
+      used_d = used_d + 8'(state_d[t] != TAG_FREE);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else begin
+      used_q <= used_d;
+    end
+  end
+
+  assign tags_used_o = used_q;
+
+  assign lk_state_o = state_q[lk_tag_i];
+  assign lk_rx_done_o = rx_done_q[lk_tag_i];
+  assign lk_info_o = info_q[lk_tag_i];
+  assign lk_received_o = received_q[lk_tag_i];
+  assign lk_base_o = base_q[lk_tag_i];
+
+  assign rs_info_o = info_q[rs_tag_i];
+  assign rs_received_o = received_q[rs_tag_i];
+  assign rs_answered_o = answered_q[rs_tag_i];
+  assign rs_stamp_o = stamp_q[rs_tag_i];
+  assign rs_resp_o = resp_q[rs_tag_i];
+  assign rs_base_o = base_q[rs_tag_i];
+  assign rs_res_o = res_q[rs_tag_i];
+
+  assign busy_o = used_q != '0 || list_count_q != '0 || res_count_q != '0 || arr_valid_o
+                  || timeout_o;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `PYL_ASSERT(a_arrive_room, arr_push |-> arr_fifo_ready)
+  `PYL_ASSERT(a_alloc_free, alloc_valid_i |-> tag_avail_o)
+  `PYL_ASSERT(a_alloc_room, (alloc_valid_i && alloc_read_i) |-> room_ok_o)
+  `PYL_ASSERT(a_append_out, append_valid_i |-> state_q[append_tag_i] == TAG_OUT)
+  `PYL_ASSERT(a_update_out, up_valid_i |-> state_q[up_tag_i] == TAG_OUT)
+  `PYL_ASSERT(a_list_bound, list_count_q <= (TAG_W + 1)'(TAGS))
+  `PYL_ASSERT(a_room_bound, room_used <= ROOM_W'(CBUF_SLOTS))
+  `PYL_ASSERT(a_release_order, rs_done_i |-> state_q[rs_done_tag_i] != TAG_FREE)
+  `PYL_ASSERT_KNOWN(a_known_ctrl, {tag_avail_o, room_ok_o, arr_valid_o, busy_o})
+  `PYL_COVER(c_timeout, retire && session_up_i)
+  `PYL_COVER(c_tags_exhausted, !tag_avail_o)
+  `PYL_COVER(c_room_short, !room_ok_o && res_count_q != '0)
+
+endmodule
