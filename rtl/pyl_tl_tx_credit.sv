@@ -1,0 +1,284 @@
+// =============================================================================
+// pyl_tl_tx_credit.sv : Peer credits, credit updates and init
+// =============================================================================
+
+module pyl_tl_tx_credit
+  import pyl_tl_pkg::*;
+#(
+    localparam int unsigned LEN_W = $clog2(MSG_MAX + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic session_up_i,
+    input logic session_end_i,
+
+    input  logic init_send_i,
+    input  logic init_reply_i,
+    output logic init_sent_o,
+
+    input logic        peer_cap_valid_i,
+    input credit_cap_t peer_cap_i,
+    input logic        peer_freed_valid_i,
+    input credit_cnt_t peer_freed_i,
+    input logic        own_freed_valid_i,
+    input credit_cnt_t own_freed_i,
+
+    // Credit taken by a message start
+    input logic             consume_p_i,
+    input logic             consume_np_i,
+    input logic [LEN_W-1:0] consume_data_i,
+    output credit_cap_t     avail_o,
+
+    // Control message offered to the formatter
+    output logic  ctrl_valid_o,
+    output logic  ctrl_init_o,
+    output slot_t ctrl_slot_o,
+    input  logic  ctrl_taken_i,
+    input  logic  init_accepted_i,
+
+    output logic               p_lost_o,
+    output logic [COUNT_W-1:0] p_lost_count_o,
+
+    input  logic queued_i,
+    output logic busy_o
+);
+
+  `include "pyl_assert.svh"
+
+  localparam int unsigned AGE_W = $clog2(CREDIT_BOUND + 1);
+
+  localparam logic [CREDIT_W-1:0] QUARTER_P_HDR   = CREDIT_W'(RX_P_HDR / 4);
+  localparam logic [CREDIT_W-1:0] QUARTER_P_DATA  = CREDIT_W'(RX_P_DATA / 4);
+  localparam logic [CREDIT_W-1:0] QUARTER_NP_HDR  = CREDIT_W'(RX_NP_HDR / 4);
+  localparam logic [CREDIT_W-1:0] QUARTER_NP_DATA = CREDIT_W'(RX_NP_DATA / 4);
+
+  // ===========================================================================
+  // Peer credits
+  // ===========================================================================
+  // Available credit is held directly and moves by the consumption of each
+  // start and by the growth of the peer's running counts, modulo 4,096.
+  logic peer_valid_d, peer_valid_q;
+  credit_cap_t cap_d, cap_q;
+  credit_cap_t avail_d, avail_q;
+  credit_cnt_t freed_d, freed_q;
+  credit_cnt_t freed_delta;
+  logic [CAP_HDR_W-1:0] p_outstanding;
+  logic p_lost_d, p_lost_q;
+  logic [COUNT_W-1:0] p_lost_count_d, p_lost_count_q;
+
+  assign freed_delta = '{
+          p_hdr   : peer_freed_i.p_hdr - freed_q.p_hdr,
+          p_data  : peer_freed_i.p_data - freed_q.p_data,
+          np_hdr  : peer_freed_i.np_hdr - freed_q.np_hdr,
+          np_data : peer_freed_i.np_data - freed_q.np_data
+      };
+
+  always_comb begin
+    peer_valid_d = peer_valid_q;
+    cap_d        = cap_q;
+    avail_d      = avail_q;
+    freed_d      = freed_q;
+
+    // Returned credit
+    if (peer_valid_q && peer_freed_valid_i) begin
+      freed_d         = peer_freed_i;
+      avail_d.p_hdr   = avail_q.p_hdr + CAP_HDR_W'(freed_delta.p_hdr);
+      avail_d.p_data  = avail_q.p_data + CAP_DATA_W'(freed_delta.p_data);
+      avail_d.np_hdr  = avail_q.np_hdr + CAP_HDR_W'(freed_delta.np_hdr);
+      avail_d.np_data = avail_q.np_data + CAP_DATA_W'(freed_delta.np_data);
+    end
+
+    // Consumed credit
+    if (consume_p_i) begin
+      avail_d.p_hdr  = avail_d.p_hdr - CAP_HDR_W'(1);
+      avail_d.p_data = avail_d.p_data - CAP_DATA_W'(consume_data_i);
+    end
+    if (consume_np_i) begin
+      avail_d.np_hdr  = avail_d.np_hdr - CAP_HDR_W'(1);
+      avail_d.np_data = avail_d.np_data - CAP_DATA_W'(consume_data_i);
+    end
+
+    // Session end, then a new init of the peer
+    if (session_end_i) begin
+      peer_valid_d = 1'b0;
+      avail_d      = '0;
+    end
+    if (peer_cap_valid_i) begin
+      peer_valid_d = 1'b1;
+      cap_d        = peer_cap_i;
+      avail_d      = peer_cap_i;
+      freed_d      = '0;
+    end
+  end
+
+  // P messages whose header credit has not come back, with this cycle's return
+  logic [CAP_HDR_W-1:0] p_hdr_returned;
+  assign p_hdr_returned = (peer_valid_q && peer_freed_valid_i) ? CAP_HDR_W'(freed_delta.p_hdr) : '0;
+  assign p_outstanding  = cap_q.p_hdr - avail_q.p_hdr - p_hdr_returned;
+  assign p_lost_d       = session_end_i && peer_valid_q && p_outstanding != '0;
+  assign p_lost_count_d = p_lost_d ? COUNT_W'(p_outstanding) : '0;
+
+  // ===========================================================================
+  // Credit updates
+  // ===========================================================================
+  // The reported counts follow the receiver's running counts, which restart
+  // from 0 when this end's init is accepted.
+  credit_cnt_t own_d, own_q;
+  credit_cnt_t reported_d, reported_q;
+  credit_cnt_t unreported;
+  logic [AGE_W-1:0] age_d, age_q;
+  logic due_d, due_q;
+  logic update_taken;
+  logic freed_any;
+  logic freed_quarter;
+
+  assign update_taken = ctrl_taken_i && !ctrl_init_o;
+
+  always_comb begin
+    own_d      = own_freed_valid_i ? own_freed_i : own_q;
+    reported_d = update_taken ? own_q : reported_q;
+    if (init_accepted_i) begin
+      own_d      = '0;
+      reported_d = '0;
+    end
+  end
+
+  assign unreported = '{
+          p_hdr   : own_d.p_hdr - reported_d.p_hdr,
+          p_data  : own_d.p_data - reported_d.p_data,
+          np_hdr  : own_d.np_hdr - reported_d.np_hdr,
+          np_data : own_d.np_data - reported_d.np_data
+      };
+
+  assign freed_any = unreported != '0;
+  assign freed_quarter = unreported.p_hdr >= QUARTER_P_HDR || unreported.p_data >= QUARTER_P_DATA
+      || unreported.np_hdr >= QUARTER_NP_HDR || unreported.np_data >= QUARTER_NP_DATA;
+
+  // Age of the oldest unreported freeing, counted only while in session
+  always_comb begin
+    age_d = '0;
+    if (freed_any && session_up_i && !session_end_i) begin
+      if (update_taken) begin
+        age_d = AGE_W'(1);
+      end else if (age_q != AGE_W'(CREDIT_BOUND)) begin
+        age_d = age_q + AGE_W'(1);
+      end else begin
+        age_d = age_q;
+      end
+    end
+  end
+
+  assign due_d = freed_any && session_up_i && !session_end_i
+      && (freed_quarter || age_d == AGE_W'(CREDIT_BOUND));
+
+  // ===========================================================================
+  // Init
+  // ===========================================================================
+  logic init_pending_d, init_pending_q;
+  logic init_reply_d, init_reply_q;
+  logic init_sent_q;
+
+  always_comb begin
+    init_pending_d = init_pending_q;
+    init_reply_d   = init_reply_q;
+    if (ctrl_taken_i && ctrl_init_o) begin
+      init_pending_d = 1'b0;
+    end
+    if (init_send_i) begin
+      init_pending_d = 1'b1;
+      init_reply_d   = init_reply_i;
+    end
+  end
+
+  // ===========================================================================
+  // Control slot
+  // ===========================================================================
+  init_hdr_t   init_hdr;
+  credit_hdr_t credit_hdr;
+
+  always_comb begin
+    init_hdr         = '0;
+    init_hdr.mtype   = MSG_INIT;
+    init_hdr.reply   = init_reply_q;
+    init_hdr.p_hdr   = CAP_HDR_W'(RX_P_HDR);
+    init_hdr.p_data  = CAP_DATA_W'(RX_P_DATA);
+    init_hdr.np_hdr  = CAP_HDR_W'(RX_NP_HDR);
+    init_hdr.np_data = CAP_DATA_W'(RX_NP_DATA);
+
+    credit_hdr         = '0;
+    credit_hdr.mtype   = MSG_CREDIT;
+    credit_hdr.p_hdr   = own_q.p_hdr;
+    credit_hdr.p_data  = own_q.p_data;
+    credit_hdr.np_hdr  = own_q.np_hdr;
+    credit_hdr.np_data = own_q.np_data;
+  end
+
+  assign ctrl_init_o  = init_pending_q;
+  assign ctrl_valid_o = init_pending_q || (due_q && session_up_i && !session_end_i);
+  assign ctrl_slot_o  = init_pending_q ? slot_t'(init_hdr) : slot_t'(credit_hdr);
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_valid_q   <= 1'b0;
+      cap_q          <= '0;
+      avail_q        <= '0;
+      freed_q        <= '0;
+      p_lost_q       <= 1'b0;
+      p_lost_count_q <= '0;
+      own_q          <= '0;
+      reported_q     <= '0;
+      age_q          <= '0;
+      due_q          <= 1'b0;
+      init_pending_q <= 1'b0;
+      init_reply_q   <= 1'b0;
+      init_sent_q    <= 1'b0;
+    end else begin
+      peer_valid_q   <= peer_valid_d;
+      cap_q          <= cap_d;
+      avail_q        <= avail_d;
+      freed_q        <= freed_d;
+      p_lost_q       <= p_lost_d;
+      p_lost_count_q <= p_lost_count_d;
+      own_q          <= own_d;
+      reported_q     <= reported_d;
+      age_q          <= age_d;
+      due_q          <= due_d;
+      init_pending_q <= init_pending_d;
+      init_reply_q   <= init_reply_d;
+      init_sent_q    <= init_accepted_i;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign avail_o        = avail_q;
+  assign init_sent_o    = init_sent_q;
+  assign p_lost_o       = p_lost_q;
+  assign p_lost_count_o = p_lost_count_q;
+
+  assign busy_o = init_pending_d || init_accepted_i || p_lost_d
+      || (freed_any && session_up_i) || (peer_valid_d && queued_i);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `PYL_ASSERT(a_no_overdraw_p, consume_p_i |->
+              (avail_q.p_hdr != '0 && avail_q.p_data >= CAP_DATA_W'(consume_data_i)))
+  `PYL_ASSERT(a_no_overdraw_np, consume_np_i |->
+              (avail_q.np_hdr != '0 && avail_q.np_data >= CAP_DATA_W'(consume_data_i)))
+  `PYL_ASSERT(a_avail_within_cap, peer_valid_q |->
+              (avail_q.p_hdr <= cap_q.p_hdr && avail_q.p_data <= cap_q.p_data
+               && avail_q.np_hdr <= cap_q.np_hdr && avail_q.np_data <= cap_q.np_data))
+  `PYL_ASSERT(a_consume_in_session, (consume_p_i || consume_np_i) |-> peer_valid_q)
+  `PYL_ASSERT(a_taken_offered, ctrl_taken_i |-> ctrl_valid_o)
+  `PYL_ASSERT(a_update_has_news, (ctrl_taken_i && !ctrl_init_o) |-> own_q != reported_q)
+  `PYL_ASSERT_KNOWN(a_known_ctrl, {ctrl_valid_o, init_sent_o, p_lost_o, busy_o})
+  `PYL_COVER(c_quarter, due_d && !due_q && freed_quarter)
+  `PYL_COVER(c_bound, due_d && !due_q && !freed_quarter)
+
+endmodule

@@ -1,0 +1,321 @@
+// =============================================================================
+// pyl_tl_tx_queue.sv : Transmit message queue with banked data ring
+// =============================================================================
+
+module pyl_tl_tx_queue
+  import pyl_tl_pkg::*;
+#(
+    parameter int unsigned HDR_DEPTH  = 16,
+    parameter int unsigned DATA_DEPTH = 128,
+    parameter bit          DROP_ALL   = 1'b0,
+    parameter bit          DROP_DATA  = 1'b0,
+    parameter logic [3:0]  DATA_TYPE  = 4'h0,
+    localparam int unsigned LEN_W     = $clog2(MSG_MAX + 1),
+    localparam int unsigned ADV_W     = $clog2(BEAT_SLOTS + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Write side
+    input  logic               valid_i,
+    output logic               ready_o,
+    input  msg_beat_t          beat_i,
+    input  logic [STAMP_W-1:0] stamp_i,
+    output logic               pushed_o,
+
+    // P messages started or dropped, for the stamps
+    input logic [STAMP_W-1:0] released_i,
+
+    input logic session_end_i,
+
+    // Read side
+    output slot_t [BEAT_SLOTS-1:0] window_o,
+    output logic                   head_valid_o,
+    output logic [LEN_W-1:0]       head_len_o,
+    input  logic                   hold_i,
+    input  logic                   start_i,
+    input  logic [    ADV_W-1:0]   advance_i,
+    output logic                   dropped_o,
+
+    output logic pending_o,
+    output logic busy_o
+);
+
+  `include "pyl_assert.svh"
+
+  localparam int unsigned BANKS     = BEAT_SLOTS;
+  localparam int unsigned BANK_W    = $clog2(BANKS);
+  localparam int unsigned ROWS      = DATA_DEPTH / BANKS;
+  localparam int unsigned ROW_W     = $clog2(ROWS);
+  localparam int unsigned IDX_W     = $clog2(DATA_DEPTH);
+  localparam int unsigned PTR_W     = IDX_W + 1;
+  localparam int unsigned HDR_IDX_W = $clog2(HDR_DEPTH);
+  localparam int unsigned HDR_CNT_W = HDR_IDX_W + 1;
+  localparam int unsigned MSG_CNT_W = HDR_CNT_W + 1;
+
+  // Header entry, one per whole message
+  typedef struct packed {
+    logic [LEN_W-1:0]   len;
+    logic [3:0]         mtype;
+    logic               last;
+    logic               relaxed;
+    logic [STAMP_W-1:0] stamp;
+  } entry_t;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  logic [PTR_W-1:0] wr_ptr_d, wr_ptr_q;
+  logic [PTR_W-1:0] rd_ptr_d, rd_ptr_q;
+  logic ready_d, ready_q;
+
+  logic open_d, open_q;
+  logic [LEN_W-1:0] open_len_d, open_len_q;
+  hdr_common_t open_hdr_d, open_hdr_q;
+
+  entry_t entry_q[HDR_DEPTH];
+  logic [HDR_IDX_W-1:0] hdr_wr_q;
+  logic [HDR_IDX_W-1:0] hdr_rd_q;
+  logic [HDR_CNT_W-1:0] hdr_count_d, hdr_count_q;
+
+  logic [MSG_CNT_W-1:0] sop_count_d, sop_count_q;
+  logic [MSG_CNT_W-1:0] pop_count_d, pop_count_q;
+  logic [MSG_CNT_W-1:0] drop_count_d, drop_count_q;
+  logic drop_data_d, drop_data_q;
+
+  logic accept;
+  logic push;
+  logic pop;
+  logic drop;
+  entry_t head;
+  entry_t push_entry;
+  hdr_common_t beat_hdr;
+  logic [LEN_W-1:0] push_len;
+
+  // ===========================================================================
+  // Write side
+  // ===========================================================================
+  assign accept   = valid_i && ready_q;
+  assign push     = accept && beat_i.eop;
+  assign beat_hdr = hdr_common_t'(beat_i.slots[0][$bits(hdr_common_t)-1:0]);
+  assign push_len = (beat_i.sop ? LEN_W'(0) : open_len_q) + LEN_W'(beat_i.count);
+
+  always_comb begin
+    open_d     = open_q;
+    open_len_d = open_len_q;
+    open_hdr_d = open_hdr_q;
+    if (accept) begin
+      open_d     = !beat_i.eop;
+      open_len_d = push_len;
+      if (beat_i.sop) begin
+        open_hdr_d = beat_hdr;
+      end
+    end
+  end
+
+  always_comb begin
+    push_entry.len     = push_len;
+    push_entry.mtype   = beat_i.sop ? beat_hdr.mtype : open_hdr_q.mtype;
+    push_entry.last    = beat_i.sop ? beat_hdr.last : open_hdr_q.last;
+    push_entry.relaxed = beat_i.sop ? beat_hdr.relaxed : open_hdr_q.relaxed;
+    push_entry.stamp   = stamp_i;
+  end
+
+  assign wr_ptr_d    = wr_ptr_q + PTR_W'(accept ? beat_i.count : '0);
+  assign sop_count_d = sop_count_q + MSG_CNT_W'(accept && beat_i.sop);
+
+  // ===========================================================================
+  // Data ring banks
+  // ===========================================================================
+  // Slot n sits in bank n mod 4, so the four slots of a beat and the four of
+  // a read window each fall in different banks. A write to the row being read
+  // in the same cycle is forwarded, because the bank returns the old row.
+  logic  [BANKS-1:0]             bank_we;
+  logic  [BANKS-1:0][ ROW_W-1:0] bank_waddr;
+  slot_t [BANKS-1:0]             bank_wdata;
+  logic  [BANKS-1:0][ ROW_W-1:0] bank_raddr;
+  slot_t [BANKS-1:0]             bank_rdata;
+  logic  [BANKS-1:0]             forward_d;
+  logic  [BANKS-1:0]             forward_q;
+  slot_t [BANKS-1:0]             forward_data_q;
+  slot_t [BANKS-1:0]             bank_out;
+
+  // Banks below the pointer's own bank hold the slots of the next row
+  logic [BANKS-1:0] write_wrap;
+  logic [BANKS-1:0] read_wrap;
+
+  assign write_wrap = (BANKS'(1) << wr_ptr_q[BANK_W-1:0]) - BANKS'(1);
+  assign read_wrap  = (BANKS'(1) << rd_ptr_d[BANK_W-1:0]) - BANKS'(1);
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic [BANK_W-1:0] write_lane;
+
+    assign write_lane = BANK_W'(bank) - wr_ptr_q[BANK_W-1:0];
+
+    assign bank_we[bank]    = accept && ({1'b0, write_lane} < beat_i.count);
+    assign bank_waddr[bank] = wr_ptr_q[IDX_W-1:BANK_W] + ROW_W'(write_wrap[bank]);
+    assign bank_wdata[bank] = beat_i.slots[write_lane];
+    assign bank_raddr[bank] = rd_ptr_d[IDX_W-1:BANK_W] + ROW_W'(read_wrap[bank]);
+    assign forward_d[bank]  = bank_we[bank] && (bank_waddr[bank] == bank_raddr[bank]);
+
+    pyl_ram_1r1w #(
+        .DEPTH(ROWS),
+        .WIDTH(SLOT_W)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (bank_we[bank]),
+        .waddr_i(bank_waddr[bank]),
+        .wdata_i(bank_wdata[bank]),
+        .re_i   (1'b1),
+        .raddr_i(bank_raddr[bank]),
+        .rdata_o(bank_rdata[bank])
+    );
+
+    always_ff @(posedge clk_i) begin
+      forward_data_q[bank] <= bank_wdata[bank];
+    end
+
+    assign bank_out[bank] = forward_q[bank] ? forward_data_q[bank] : bank_rdata[bank];
+  end
+
+  // Window of four consecutive slots from the read pointer
+  for (genvar lane = 0; lane < BEAT_SLOTS; lane++) begin : g_window
+    logic [BANK_W-1:0] bank_sel;
+    assign bank_sel       = rd_ptr_q[BANK_W-1:0] + BANK_W'(lane);
+    assign window_o[lane] = bank_out[bank_sel];
+  end
+
+  // ===========================================================================
+  // Header FIFO
+  // ===========================================================================
+  assign head = entry_q[hdr_rd_q];
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      entry_q[hdr_wr_q] <= push_entry;
+    end
+  end
+
+  // An NP or CPL entry leaves once every P message queued before it has
+  // started, or at once when relaxed. P entries are stamped with the count
+  // before their own push, so the check always passes for them.
+  logic [STAMP_W-1:0] stamp_gap;
+  logic               stamp_met;
+
+  assign stamp_gap = released_i - head.stamp;
+  assign stamp_met = head.relaxed || !stamp_gap[STAMP_W-1];
+
+  // ===========================================================================
+  // Session end drops
+  // ===========================================================================
+  // Messages accepted before the end are counted out of the head, including
+  // one whose last beat is still to come. After them, data chunks are dropped
+  // up to the chunk that ends their transaction, because the chunk that
+  // opened it has left or was dropped.
+  logic visible;
+  logic head_is_data;
+  logic drop_ready;
+
+  assign visible      = hdr_count_q != '0;
+  assign head_is_data = head.mtype == DATA_TYPE;
+  assign drop_ready   = visible && !hold_i;
+  assign drop         = drop_ready && (drop_count_q != '0 || (drop_data_q && head_is_data));
+  assign pop          = start_i || drop;
+
+  assign pop_count_d  = pop_count_q + MSG_CNT_W'(pop);
+
+  always_comb begin
+    drop_count_d = drop_count_q;
+    drop_data_d  = drop_data_q;
+    if (drop && drop_count_q != '0) begin
+      drop_count_d = drop_count_q - MSG_CNT_W'(1);
+    end else if (drop_ready && drop_data_q && (!head_is_data || head.last)) begin
+      drop_data_d = 1'b0;
+    end
+    if (session_end_i) begin
+      drop_count_d = DROP_ALL ? sop_count_d - pop_count_d : '0;
+      drop_data_d  = DROP_DATA;
+    end
+  end
+
+  // ===========================================================================
+  // Read side
+  // ===========================================================================
+  assign rd_ptr_d    = rd_ptr_q + PTR_W'(advance_i) + PTR_W'(drop ? head.len : '0);
+  assign hdr_count_d = hdr_count_q + HDR_CNT_W'(push) - HDR_CNT_W'(pop);
+
+  // Room for a whole beat and a header entry after this cycle
+  logic [PTR_W-1:0] used_d;
+  assign used_d  = wr_ptr_d - rd_ptr_d;
+  assign ready_d = (used_d <= PTR_W'(DATA_DEPTH - BEAT_SLOTS)) && (hdr_count_d < HDR_CNT_W'(HDR_DEPTH));
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      ready_q      <= 1'b0;
+      open_q       <= 1'b0;
+      open_len_q   <= '0;
+      open_hdr_q   <= '0;
+      hdr_wr_q     <= '0;
+      hdr_rd_q     <= '0;
+      hdr_count_q  <= '0;
+      sop_count_q  <= '0;
+      pop_count_q  <= '0;
+      drop_count_q <= '0;
+      drop_data_q  <= 1'b0;
+      forward_q    <= '0;
+    end else begin
+      wr_ptr_q     <= wr_ptr_d;
+      rd_ptr_q     <= rd_ptr_d;
+      ready_q      <= ready_d;
+      open_q       <= open_d;
+      open_len_q   <= open_len_d;
+      open_hdr_q   <= open_hdr_d;
+      hdr_wr_q     <= hdr_wr_q + HDR_IDX_W'(push);
+      hdr_rd_q     <= hdr_rd_q + HDR_IDX_W'(pop);
+      hdr_count_q  <= hdr_count_d;
+      sop_count_q  <= sop_count_d;
+      pop_count_q  <= pop_count_d;
+      drop_count_q <= drop_count_d;
+      drop_data_q  <= drop_data_d;
+      forward_q    <= forward_d;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign ready_o        = ready_q;
+  assign pushed_o       = push;
+  assign head_valid_o   = visible && drop_count_q == '0 && !drop_data_q && stamp_met;
+  assign head_len_o     = head.len;
+  assign dropped_o      = drop;
+
+  assign pending_o = hdr_count_d != '0;
+  assign busy_o    = hdr_count_d != '0 && (drop_count_d != '0 || drop_data_d);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  logic [3:0] len_field;
+  assign len_field = beat_i.sop ? beat_hdr.len : open_hdr_q.len;
+
+  `PYL_ASSERT_HANDSHAKE(a_in, valid_i, ready_o, beat_i)
+  `PYL_ASSERT(a_sop_order, accept |-> (beat_i.sop == !open_q))
+  `PYL_ASSERT(a_count_range, accept |-> (beat_i.count != '0 && beat_i.count <= SLOT_CNT_W'(BEAT_SLOTS)))
+  `PYL_ASSERT(a_len_field, push |-> (push_len == LEN_W'(len_field) + LEN_W'(1)))
+  `PYL_ASSERT(a_len_max, accept |-> push_len <= LEN_W'(MSG_MAX))
+  `PYL_ASSERT(a_start_head, start_i |-> head_valid_o)
+  `PYL_ASSERT(a_advance_held, PTR_W'(advance_i) <= wr_ptr_q - rd_ptr_q)
+  `PYL_ASSERT(a_used_range, (wr_ptr_q - rd_ptr_q) <= PTR_W'(DATA_DEPTH))
+  `PYL_ASSERT(a_hdr_range, hdr_count_q <= HDR_CNT_W'(HDR_DEPTH))
+  `PYL_ASSERT(a_no_drop_on_start, !(start_i && drop))
+  `PYL_ASSERT_KNOWN(a_known_ctrl, {ready_o, head_valid_o, dropped_o})
+  `PYL_COVER(c_forward, |forward_q)
+  `PYL_COVER(c_drop, drop)
+
+endmodule
