@@ -1,0 +1,572 @@
+// =============================================================================
+// pyl_tl_rx_parser.sv : Receive slot stream parser and message checks
+// =============================================================================
+
+module pyl_tl_rx_parser
+  import pyl_tl_pkg::*;
+#(
+    localparam int unsigned LEN_W = 5
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Slot stream from the link
+    input  logic [        DATA_W-1:0] rx_axis_tdata_i,
+    input  logic [   AXIS_KEEP_W-1:0] rx_axis_tkeep_i,
+    input  logic [AXIS_RX_USER_W-1:0] rx_axis_tuser_i,
+    input  logic                      rx_axis_tlast_i,
+    input  logic                      rx_axis_tvalid_i,
+    output logic                      rx_axis_tready_o,
+
+    input logic session_up_i,
+    input logic session_end_i,
+
+    // P queue
+    output logic  [SLOT_CNT_W-1:0] p_wr_count_o,
+    output logic  [SLOT_CNT_W-1:0] p_tail_count_o,
+    output slot_t [BEAT_SLOTS-1:0] p_wr_slots_o,
+    output logic                   p_tail_end_o,
+    output logic                   p_tail_drop_o,
+    output logic                   p_txn_drop_o,
+    output logic                   p_head_push_o,
+    output logic                   p_head_end_o,
+    output logic                   p_head_txn_end_o,
+    input  logic                   p_head_room_i,
+
+    // NP queue
+    output logic  [SLOT_CNT_W-1:0] np_wr_count_o,
+    output logic  [SLOT_CNT_W-1:0] np_tail_count_o,
+    output slot_t [BEAT_SLOTS-1:0] np_wr_slots_o,
+    output logic                   np_tail_end_o,
+    output logic                   np_tail_drop_o,
+    output logic                   np_txn_drop_o,
+    output logic                   np_head_push_o,
+    output logic                   np_head_end_o,
+    output logic                   np_head_txn_end_o,
+    input  logic                   np_head_room_i,
+
+    // Shared fields of a new message
+    output logic [  LEN_W-1:0] head_len_o,
+    output logic [STAMP_W-1:0] head_stamp_o,
+
+    // Completions to the requester
+    output logic      cpl_valid_o,
+    input  logic      cpl_ready_i,
+    output msg_beat_t cpl_beat_o,
+
+    // Control messages
+    output logic        init_valid_o,
+    output init_hdr_t   init_hdr_o,
+    output logic        credit_valid_o,
+    output credit_hdr_t credit_hdr_o,
+
+    output logic p_received_o,
+    output logic np_received_o,
+    output logic cpl_received_o,
+    output logic no_session_o,
+    output logic aborted_o,
+    output logic malformed_o,
+    output logic overdraw_o,
+    output logic busy_o
+);
+
+  `include "pyl_assert.svh"
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    OPEN_NONE,
+    OPEN_P,
+    OPEN_NP,
+    OPEN_CPL
+  } open_e;
+
+  typedef logic [2:0] pos_t;
+
+  // Write in progress of one class
+  typedef struct packed {
+    logic                   valid;
+    logic [TAG_FIELD_W-1:0] tag;
+    logic [4:0]             next_beat;
+  } write_t;
+
+  localparam int unsigned CPL_DEPTH = 4;
+  localparam int unsigned CPL_PTR_W = $clog2(CPL_DEPTH);
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  logic tready_q, tready_d;
+  logic hold_valid_q, hold_valid_d;
+  slot_t [BEAT_SLOTS-1:0] hold_slots_q;
+  logic [BEAT_SLOTS-1:0] hold_start_q;
+  pos_t hold_kept_q;
+  pos_t hold_pos_q, hold_pos_d;
+
+  // Open message, the one whose slots continue in the next beat
+  logic open_valid_q, open_valid_d;
+  open_e open_class_q, open_class_d;
+  logic open_drop_q, open_drop_d;
+  logic [LEN_W-1:0] open_left_q, open_left_d;
+  logic open_write_q, open_write_d;
+  logic open_last_q, open_last_d;
+  logic [TAG_FIELD_W-1:0] open_tag_q, open_tag_d;
+  logic [4:0] open_next_q, open_next_d;
+
+  write_t p_write_q, p_write_d;
+  write_t np_write_q, np_write_d;
+  logic [STAMP_W-1:0] p_count_q, p_count_d;
+
+  // Completion beats
+  msg_beat_t cpl_fifo_q[CPL_DEPTH];
+  logic [CPL_PTR_W-1:0] cpl_wr_q;
+  logic [CPL_PTR_W-1:0] cpl_rd_q;
+  logic [CPL_PTR_W:0] cpl_used_q, cpl_used_d;
+
+  logic p_received_q, np_received_q, cpl_received_q;
+  logic no_session_q, aborted_q, malformed_q, overdraw_q;
+
+  // ===========================================================================
+  // Current beat
+  // ===========================================================================
+  logic fresh;
+  logic cur_valid;
+  slot_t [BEAT_SLOTS-1:0] cur_slots;
+  logic [BEAT_SLOTS-1:0] cur_start;
+  logic [BEAT_SLOTS-1:0] port_kept;
+  pos_t port_kept_count;
+  pos_t cur_kept;
+  pos_t cur_pos;
+  logic cur_abort;
+
+  assign fresh = rx_axis_tvalid_i && tready_q;
+
+  always_comb begin
+    port_kept_count = '0;
+    for (int slot = 0; slot < BEAT_SLOTS; slot++) begin
+      port_kept[slot] = rx_axis_tkeep_i[slot*SLOT_BYTES];
+      if (port_kept[slot]) port_kept_count = pos_t'(slot + 1);
+    end
+  end
+
+  assign cur_valid = fresh || hold_valid_q;
+  assign cur_slots = fresh ? rx_axis_tdata_i : hold_slots_q;
+  assign cur_start = fresh ? rx_axis_tuser_i[BEAT_SLOTS-1:0] & port_kept : hold_start_q;
+  assign cur_kept  = fresh ? port_kept_count : hold_kept_q;
+  assign cur_pos   = fresh ? '0 : hold_pos_q;
+  assign cur_abort = fresh && rx_axis_tuser_i[AXIS_ABORT_BIT];
+
+  // First start at or after the position, and the start after it
+  logic [BEAT_SLOTS-1:0] starts_ahead;
+  logic has_head;
+  logic more;
+  pos_t head_pos;
+  pos_t next_pos;
+
+  always_comb begin
+    head_pos = cur_kept;
+    next_pos = cur_kept;
+    for (int slot = 0; slot < BEAT_SLOTS; slot++) begin
+      starts_ahead[slot] = cur_valid && cur_start[slot] && pos_t'(slot) >= cur_pos;
+    end
+    for (int slot = BEAT_SLOTS - 1; slot >= 0; slot--) begin
+      if (starts_ahead[slot]) head_pos = pos_t'(slot);
+    end
+    for (int slot = BEAT_SLOTS - 1; slot >= 0; slot--) begin
+      if (starts_ahead[slot] && pos_t'(slot) > head_pos) next_pos = pos_t'(slot);
+    end
+  end
+
+  assign has_head = starts_ahead != '0;
+  assign more     = has_head && next_pos < cur_kept;
+
+  // ===========================================================================
+  // Tail of the open message
+  // ===========================================================================
+  pos_t tail_slots;
+  logic tail_fits;
+  logic open_live;
+  logic killed;
+  logic tail_end;
+  logic tail_cont;
+  logic tail_cut;
+  logic tail_abort;
+  pos_t tail_take;
+
+  assign tail_slots = (has_head ? head_pos : cur_kept) - cur_pos;
+  assign tail_fits  = LEN_W'(tail_slots) >= open_left_q;
+
+  // A session end drops the open request or completion
+  assign killed     = open_valid_q && !open_drop_q && open_class_q != OPEN_NONE && !session_up_i;
+  assign open_live  = open_valid_q && !open_drop_q && !killed;
+  assign tail_abort = cur_valid && open_valid_q && cur_abort;
+  assign tail_end   = cur_valid && open_valid_q && !cur_abort && tail_fits;
+  assign tail_cut   = cur_valid && open_valid_q && !cur_abort && !tail_fits && has_head;
+  assign tail_cont  = cur_valid && open_valid_q && !cur_abort && !tail_fits && !has_head;
+  assign tail_take  = tail_end ? pos_t'(open_left_q) : tail_slots;
+
+  // Write in progress after the tail's commit
+  write_t p_write_tail;
+  write_t np_write_tail;
+  logic tail_p_done;
+
+  always_comb begin
+    p_write_tail  = p_write_q;
+    np_write_tail = np_write_q;
+    if (session_end_i) begin
+      p_write_tail  = '0;
+      np_write_tail = '0;
+    end
+    if (open_live && tail_end && open_write_q) begin
+      if (open_class_q == OPEN_P) begin
+        p_write_tail = '{valid: !open_last_q, tag: open_tag_q, next_beat: open_next_q};
+      end
+      if (open_class_q == OPEN_NP) begin
+        np_write_tail = '{valid: !open_last_q, tag: open_tag_q, next_beat: open_next_q};
+      end
+    end
+  end
+
+  assign tail_p_done = open_live && tail_end && open_class_q == OPEN_P && open_last_q;
+
+  // ===========================================================================
+  // Header of a new message
+  // ===========================================================================
+  slot_t hdr_slot;
+  hdr_common_t hdr;
+  req_hdr_t req;
+  logic [LEN_W-1:0] head_len;
+  pos_t head_slots;
+  logic head_fits;
+  logic head_cut;
+  logic head_cont;
+  pos_t head_take;
+  logic is_p_wr, is_p_data, is_np_wr, is_np_data, is_np_rd;
+  logic is_cpl_wr, is_cpl_rd, is_init, is_credit;
+  logic is_p, is_np, is_cpl, is_request;
+  logic bad_type;
+  logic bad_len;
+  logic bad_req;
+  logic bad_data;
+  logic malformed;
+  logic head_txn_end;
+  logic p_txn_drop;
+  logic np_txn_drop;
+  logic no_session;
+  logic overdraw;
+  logic accept;
+  logic [4:0] head_next_beat;
+
+  assign hdr_slot   = cur_slots[head_pos[1:0]];
+  assign hdr        = hdr_common_t'(hdr_slot[$bits(hdr_common_t)-1:0]);
+  assign req        = req_hdr_t'(hdr_slot);
+  assign head_len   = LEN_W'(hdr.len) + 1'b1;
+  assign head_slots = next_pos - head_pos;
+  assign head_fits  = LEN_W'(head_slots) >= head_len;
+  assign head_cut   = has_head && !head_fits && more;
+  assign head_cont  = has_head && !head_fits && !more;
+  assign head_take  = head_fits ? pos_t'(head_len) : head_slots;
+
+  assign is_p_wr    = hdr.mtype == MSG_P_WR;
+  assign is_p_data  = hdr.mtype == MSG_P_DATA;
+  assign is_np_wr   = hdr.mtype == MSG_NP_WR;
+  assign is_np_data = hdr.mtype == MSG_NP_DATA;
+  assign is_np_rd   = hdr.mtype == MSG_NP_RD;
+  assign is_cpl_wr  = hdr.mtype == MSG_CPL_WR;
+  assign is_cpl_rd  = hdr.mtype == MSG_CPL_RD;
+  assign is_init    = hdr.mtype == MSG_INIT;
+  assign is_credit  = hdr.mtype == MSG_CREDIT;
+  assign is_p       = is_p_wr || is_p_data;
+  assign is_np      = is_np_wr || is_np_data || is_np_rd;
+  assign is_cpl     = is_cpl_wr || is_cpl_rd;
+  assign is_request = is_p_wr || is_np_wr || is_np_rd;
+
+  assign bad_type = !(is_p || is_np || is_cpl || is_init || is_credit);
+  assign bad_len = ((is_np_rd || is_cpl_wr || is_init || is_credit) && hdr.len != '0)
+      || ((is_p_wr || is_p_data || is_np_wr || is_np_data || is_cpl_rd) && hdr.len == '0);
+  assign bad_req = is_request && (req.size > 3'(SIZE_MAX) || req.burst == 2'd3);
+  assign bad_data = (is_p_data && !(p_write_tail.valid && p_write_tail.tag == hdr.tag
+                                    && p_write_tail.next_beat == 5'(hdr.beat)))
+      || (is_np_data && !(np_write_tail.valid && np_write_tail.tag == hdr.tag
+                          && np_write_tail.next_beat == 5'(hdr.beat)));
+  assign malformed = bad_type || bad_len || bad_req || bad_data || head_cut;
+
+  // A new request of a class ends that class's incomplete write, which is
+  // dropped whole. A read between the chunks of a non-posted write is taken
+  // the same way, because it would otherwise publish the partial write.
+  assign p_txn_drop  = has_head && is_p_wr && p_write_tail.valid;
+  assign np_txn_drop = has_head && (is_np_wr || is_np_rd) && np_write_tail.valid;
+
+  assign head_txn_end   = is_np_rd || hdr.last;
+  assign head_next_beat = 5'(hdr.beat) + hdr.nbeats;
+
+  assign no_session = has_head && !malformed && (is_p || is_np || is_cpl) && !session_up_i;
+  assign overdraw = has_head && !malformed && session_up_i
+      && ((is_p && !p_head_room_i) || (is_np && !np_head_room_i));
+  assign accept = has_head && !malformed && !no_session && !overdraw;
+
+  assign head_len_o   = head_len;
+  assign head_stamp_o = p_count_q + STAMP_W'(tail_p_done);
+
+  // ===========================================================================
+  // Queue writes
+  // ===========================================================================
+  pos_t p_tail_w, np_tail_w;
+  pos_t p_head_w, np_head_w;
+
+  assign p_tail_w = (open_live && open_class_q == OPEN_P && (tail_end || tail_cont) && !p_txn_drop)
+      ? tail_take : '0;
+  assign np_tail_w = (open_live && open_class_q == OPEN_NP && (tail_end || tail_cont) && !np_txn_drop)
+      ? tail_take : '0;
+  assign p_head_w = (accept && is_p) ? head_take : '0;
+  assign np_head_w = (accept && is_np) ? head_take : '0;
+
+  function automatic slot_t [BEAT_SLOTS-1:0] gather(slot_t [BEAT_SLOTS-1:0] slots, pos_t from,
+                                                    pos_t tail_w, pos_t head_from);
+    for (int index = 0; index < BEAT_SLOTS; index++) begin
+      logic [1:0] source;
+      source = (pos_t'(index) < tail_w) ? 2'(from + pos_t'(index)) : 2'(head_from + pos_t'(index) - tail_w);
+      gather[index] = slots[source];
+    end
+  endfunction
+
+  assign p_wr_count_o    = SLOT_CNT_W'(p_tail_w + p_head_w);
+  assign p_tail_count_o  = SLOT_CNT_W'(p_tail_w);
+  assign p_wr_slots_o    = gather(cur_slots, cur_pos, p_tail_w, head_pos);
+  assign p_tail_end_o    = open_live && open_class_q == OPEN_P && tail_end;
+  assign p_tail_drop_o   = open_live && open_class_q == OPEN_P && (tail_cut || tail_abort);
+  assign p_txn_drop_o    = p_txn_drop;
+  assign p_head_push_o   = accept && is_p;
+  assign p_head_end_o    = head_fits;
+  assign p_head_txn_end_o = hdr.last;
+
+  assign np_wr_count_o    = SLOT_CNT_W'(np_tail_w + np_head_w);
+  assign np_tail_count_o  = SLOT_CNT_W'(np_tail_w);
+  assign np_wr_slots_o    = gather(cur_slots, cur_pos, np_tail_w, head_pos);
+  assign np_tail_end_o    = open_live && open_class_q == OPEN_NP && tail_end;
+  assign np_tail_drop_o   = open_live && open_class_q == OPEN_NP && (tail_cut || tail_abort);
+  assign np_txn_drop_o    = np_txn_drop;
+  assign np_head_push_o   = accept && is_np;
+  assign np_head_end_o    = head_fits;
+  assign np_head_txn_end_o = head_txn_end;
+
+  // ===========================================================================
+  // Completion beats
+  // ===========================================================================
+  // The tail beat goes first. A completion cut short, by an abort beat, a cut
+  // or a session end, is closed with an abort beat so the requester drops it.
+  logic cpl_open;
+  logic push_tail;
+  logic push_head;
+  logic cpl_pop;
+  msg_beat_t tail_beat;
+  msg_beat_t head_beat;
+  logic [1:0] push_count;
+
+  function automatic slot_t [BEAT_SLOTS-1:0] shift(slot_t [BEAT_SLOTS-1:0] slots, logic [1:0] from);
+    for (int index = 0; index < BEAT_SLOTS; index++) begin
+      shift[index] = slots[from+2'(index)];
+    end
+  endfunction
+
+  assign cpl_open = open_valid_q && !open_drop_q && open_class_q == OPEN_CPL;
+  assign push_tail = cpl_open && (killed || tail_abort || tail_cut
+                                  || ((tail_end || tail_cont) && tail_take != '0));
+  assign push_head = accept && is_cpl;
+
+  always_comb begin
+    tail_beat = '0;
+    if (killed || tail_abort || tail_cut) begin
+      tail_beat.count = SLOT_CNT_W'(1);
+      tail_beat.eop   = 1'b1;
+      tail_beat.abort = 1'b1;
+    end else begin
+      tail_beat.slots = shift(cur_slots, cur_pos[1:0]);
+      tail_beat.count = SLOT_CNT_W'(tail_take);
+      tail_beat.eop   = tail_end;
+    end
+
+    head_beat       = '0;
+    head_beat.slots = shift(cur_slots, head_pos[1:0]);
+    head_beat.count = SLOT_CNT_W'(head_take);
+    head_beat.sop   = 1'b1;
+    head_beat.eop   = head_fits;
+    head_beat.stamp = head_stamp_o;
+  end
+
+  assign push_count = 2'(push_tail) + 2'(push_head);
+  assign cpl_pop = cpl_used_q != '0 && cpl_ready_i;
+  assign cpl_used_d = cpl_used_q + (CPL_PTR_W + 1)'(push_count) - (CPL_PTR_W + 1)'(cpl_pop);
+
+  always_ff @(posedge clk_i) begin
+    if (push_tail) cpl_fifo_q[cpl_wr_q] <= tail_beat;
+    if (push_head) cpl_fifo_q[cpl_wr_q+CPL_PTR_W'(push_tail)] <= head_beat;
+  end
+
+  // ===========================================================================
+  // Next open message
+  // ===========================================================================
+  always_comb begin
+    open_valid_d = open_valid_q;
+    open_class_d = open_class_q;
+    open_drop_d  = open_drop_q || killed;
+    open_left_d  = open_left_q;
+    open_write_d = open_write_q;
+    open_last_d  = open_last_q;
+    open_tag_d   = open_tag_q;
+    open_next_d  = open_next_q;
+
+    if (tail_end || tail_cut || tail_abort) open_valid_d = 1'b0;
+    if (tail_cont) open_left_d = open_left_q - LEN_W'(tail_slots);
+
+    if (head_cont) begin
+      open_valid_d = 1'b1;
+      open_class_d = is_p ? OPEN_P : is_np ? OPEN_NP : is_cpl ? OPEN_CPL : OPEN_NONE;
+      open_drop_d  = !accept;
+      open_left_d  = head_len - LEN_W'(head_slots);
+      open_write_d = is_p_wr || is_p_data || is_np_wr || is_np_data;
+      open_last_d  = hdr.last;
+      open_tag_d   = hdr.tag;
+      open_next_d  = head_next_beat;
+    end
+  end
+
+  // Writes in progress, the posted count and the stamps
+  always_comb begin
+    p_write_d  = p_write_tail;
+    np_write_d = np_write_tail;
+    if (p_txn_drop) p_write_d.valid = 1'b0;
+    if (np_txn_drop) np_write_d.valid = 1'b0;
+    if (accept && head_fits && (is_p_wr || is_p_data)) begin
+      p_write_d = '{valid: !hdr.last, tag: hdr.tag, next_beat: head_next_beat};
+    end
+    if (accept && head_fits && (is_np_wr || is_np_data)) begin
+      np_write_d = '{valid: !hdr.last, tag: hdr.tag, next_beat: head_next_beat};
+    end
+    p_count_d = p_count_q + STAMP_W'(tail_p_done)
+        + STAMP_W'(accept && head_fits && is_p && hdr.last);
+  end
+
+  // ===========================================================================
+  // Beat hold and ready
+  // ===========================================================================
+  // A beat with several starts is held and taken one start a cycle. The ready
+  // also drops while the completion beats may not fit the next beat's two.
+  assign hold_valid_d = cur_valid && more;
+  assign hold_pos_d   = next_pos;
+  assign tready_d     = !hold_valid_d && cpl_used_d <= (CPL_PTR_W + 1)'(CPL_DEPTH - 2);
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tready_q       <= 1'b0;
+      hold_valid_q   <= 1'b0;
+      hold_start_q   <= '0;
+      hold_kept_q    <= '0;
+      hold_pos_q     <= '0;
+      open_valid_q   <= 1'b0;
+      open_class_q   <= OPEN_NONE;
+      open_drop_q    <= 1'b0;
+      open_left_q    <= '0;
+      open_write_q   <= 1'b0;
+      open_last_q    <= 1'b0;
+      open_tag_q     <= '0;
+      open_next_q    <= '0;
+      p_write_q      <= '0;
+      np_write_q     <= '0;
+      p_count_q      <= '0;
+      cpl_wr_q       <= '0;
+      cpl_rd_q       <= '0;
+      cpl_used_q     <= '0;
+      p_received_q   <= 1'b0;
+      np_received_q  <= 1'b0;
+      cpl_received_q <= 1'b0;
+      no_session_q   <= 1'b0;
+      aborted_q      <= 1'b0;
+      malformed_q    <= 1'b0;
+      overdraw_q     <= 1'b0;
+    end else begin
+      tready_q     <= tready_d;
+      hold_valid_q <= hold_valid_d;
+      hold_pos_q   <= hold_pos_d;
+      if (fresh) begin
+        hold_start_q <= cur_start;
+        hold_kept_q  <= cur_kept;
+      end
+      open_valid_q   <= open_valid_d;
+      open_class_q   <= open_class_d;
+      open_drop_q    <= open_drop_d;
+      open_left_q    <= open_left_d;
+      open_write_q   <= open_write_d;
+      open_last_q    <= open_last_d;
+      open_tag_q     <= open_tag_d;
+      open_next_q    <= open_next_d;
+      p_write_q      <= p_write_d;
+      np_write_q     <= np_write_d;
+      p_count_q      <= p_count_d;
+      cpl_wr_q       <= cpl_wr_q + CPL_PTR_W'(push_count);
+      cpl_rd_q       <= cpl_rd_q + CPL_PTR_W'(cpl_pop);
+      cpl_used_q     <= cpl_used_d;
+      p_received_q   <= (open_live && open_class_q == OPEN_P && tail_end) || (accept && is_p && head_fits);
+      np_received_q  <= (open_live && open_class_q == OPEN_NP && tail_end) || (accept && is_np && head_fits);
+      cpl_received_q <= cpl_pop && cpl_beat_o.eop && !cpl_beat_o.abort;
+      no_session_q   <= killed || no_session;
+      aborted_q      <= open_live && tail_abort;
+      malformed_q    <= (open_live && tail_cut) || (has_head && malformed) || p_txn_drop || np_txn_drop;
+      overdraw_q     <= overdraw;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fresh) hold_slots_q <= rx_axis_tdata_i;
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign rx_axis_tready_o = tready_q;
+  assign cpl_valid_o      = cpl_used_q != '0;
+  assign cpl_beat_o       = cpl_fifo_q[cpl_rd_q];
+
+  assign init_valid_o   = accept && is_init;
+  assign init_hdr_o     = init_hdr_t'(hdr_slot);
+  assign credit_valid_o = accept && is_credit;
+  assign credit_hdr_o   = credit_hdr_t'(hdr_slot);
+
+  assign p_received_o   = p_received_q;
+  assign np_received_o  = np_received_q;
+  assign cpl_received_o = cpl_received_q;
+  assign no_session_o   = no_session_q;
+  assign aborted_o      = aborted_q;
+  assign malformed_o    = malformed_q;
+  assign overdraw_o     = overdraw_q;
+
+  assign busy_o = hold_valid_q || cpl_used_q != '0 || p_received_q || np_received_q
+      || cpl_received_q || no_session_q || aborted_q || malformed_q || overdraw_q;
+
+  // tlast follows from the length fields, and the fields the parser does not
+  // check travel on in the slots
+  logic unused;
+  assign unused = ^{rx_axis_tlast_i, hdr.qos, hdr.relaxed, hdr.strb, hdr.id, req.addr, req.prot,
+                    req.cache, req.axlen, req.common};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `PYL_ASSERT_HANDSHAKE(a_rx_axis, rx_axis_tvalid_i, rx_axis_tready_o,
+                        {rx_axis_tdata_i, rx_axis_tkeep_i, rx_axis_tuser_i, rx_axis_tlast_i})
+  `PYL_ASSERT_HANDSHAKE(a_cpl, cpl_valid_o, cpl_ready_i, cpl_beat_o)
+  `PYL_ASSERT(a_cpl_no_overflow, cpl_used_q <= (CPL_PTR_W + 1)'(CPL_DEPTH))
+  `PYL_ASSERT(a_hold_no_fresh, hold_valid_q |-> !tready_q)
+  `PYL_ASSERT(a_cpl_ready_high, cpl_valid_o |-> cpl_ready_i)
+  `PYL_ASSERT(a_one_class_head, $onehot0({p_head_push_o, np_head_push_o, push_head,
+                                          init_valid_o, credit_valid_o}))
+  `PYL_ASSERT_KNOWN(a_known, {rx_axis_tready_o, cpl_valid_o, busy_o})
+  `PYL_COVER(c_tail_and_head, push_tail && push_head)
+  `PYL_COVER(c_four_starts, fresh && rx_axis_tuser_i[BEAT_SLOTS-1:0] == '1)
+  `PYL_COVER(c_cut, tail_cut)
+
+endmodule
