@@ -1,0 +1,340 @@
+// =============================================================================
+// pyl_tl_cpl.sv : Transaction layer completer, the AXI4 manager
+// =============================================================================
+
+module pyl_tl_cpl
+  import pyl_tl_pkg::*;
+(
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    output logic                  aw_valid_o,
+    input  logic                  aw_ready_i,
+    output axi_ax_t               aw_o,
+    output logic                  w_valid_o,
+    input  logic                  w_ready_i,
+    output axi_w_t                w_o,
+    input  logic                  b_valid_i,
+    output logic                  b_ready_o,
+    input  axi_b_t                b_i,
+    output logic                  ar_valid_o,
+    input  logic                  ar_ready_i,
+    output axi_ax_t               ar_o,
+    input  logic                  r_valid_i,
+    output logic                  r_ready_o,
+    input  axi_r_t                r_i,
+    input  logic                  p_valid_i,
+    output logic                  p_ready_o,
+    input  msg_beat_t             p_beat_i,
+    input  logic                  np_valid_i,
+    output logic                  np_ready_o,
+    input  msg_beat_t             np_beat_i,
+    output logic                  cpl_valid_o,
+    input  logic                  cpl_ready_i,
+    output msg_beat_t             cpl_beat_o,
+    output logic      [STAMP_W-1:0] p_done_o,
+    input  logic                  session_end_i,
+    output logic                  idle_o,
+    output logic      [        7:0] outstanding_o,
+    output cpl_events_t           events_o,
+    output logic                  busy_o
+);
+
+  `include "pyl_assert.svh"
+
+  localparam int unsigned READS = 64;
+  localparam int unsigned WRITES = 64;
+  localparam int unsigned READ_W = $clog2(READS) + 1;
+  localparam int unsigned WRITE_W = $clog2(WRITES) + 1;
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+  logic p_head_valid;
+  logic p_pop;
+  msg_beat_t p_head;
+  logic np_head_valid;
+  logic np_pop;
+  msg_beat_t np_head;
+  logic b_head_valid;
+  logic b_pop;
+  axi_b_t b_head;
+  logic r_head_valid;
+  logic r_pop;
+  axi_r_t r_head;
+
+  logic wr_np_pop;
+  logic rd_np_pop;
+  logic wr_active;
+  logic push;
+  logic push_posted;
+  logic [TAG_FIELD_W-1:0] push_tag;
+  logic [ID_MAX_W-1:0] push_id;
+  logic push_relaxed;
+  logic push_stale;
+  logic fifo_room;
+
+  logic cplwr_valid;
+  slot_t cplwr_hdr;
+  logic cplwr_room;
+  logic chunk_valid;
+  slot_t [CHUNK_SLOTS:0] chunk;
+  logic chunk_room;
+  logic emit_empty;
+
+  logic [WRITE_W-1:0] write_count;
+  logic [READ_W-1:0] read_count;
+  logic asm_open;
+  logic p_failed;
+
+  logic draining_d, draining_q;
+  logic idle_d, idle_q;
+  logic [7:0] outstanding_d, outstanding_q;
+
+  // ===========================================================================
+  // Input registers
+  // ===========================================================================
+  pyl_skid #(
+      .data_t(msg_beat_t)
+  ) u_p_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(p_valid_i),
+      .ready_o(p_ready_o),
+      .data_i (p_beat_i),
+      .valid_o(p_head_valid),
+      .ready_i(p_pop),
+      .data_o (p_head)
+  );
+
+  pyl_skid #(
+      .data_t(msg_beat_t)
+  ) u_np_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(np_valid_i),
+      .ready_o(np_ready_o),
+      .data_i (np_beat_i),
+      .valid_o(np_head_valid),
+      .ready_i(np_pop),
+      .data_o (np_head)
+  );
+
+  pyl_skid #(
+      .data_t(axi_b_t)
+  ) u_b_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(b_valid_i),
+      .ready_o(b_ready_o),
+      .data_i (b_i),
+      .valid_o(b_head_valid),
+      .ready_i(b_pop),
+      .data_o (b_head)
+  );
+
+  pyl_skid #(
+      .data_t(axi_r_t)
+  ) u_r_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(r_valid_i),
+      .ready_o(r_ready_o),
+      .data_i (r_i),
+      .valid_o(r_head_valid),
+      .ready_i(r_pop),
+      .data_o (r_head)
+  );
+
+  // ===========================================================================
+  // Posted-write wait of the NP head
+  // ===========================================================================
+  hdr_common_t np_hdr;
+  logic [STAMP_W-1:0] stamp_gap;
+  logic np_go;
+  logic stale;
+
+  assign np_hdr    = hdr_common_t'(np_head.slots[0][$bits(hdr_common_t)-1:0]);
+  assign stamp_gap = p_done_o - np_head.stamp;
+  assign np_go     = np_hdr.relaxed || !stamp_gap[STAMP_W-1];
+
+  // Everything taken after a session end belongs to the ended session
+  assign stale = draining_q || session_end_i;
+
+  assign np_pop = wr_np_pop || rd_np_pop;
+
+  logic unused_fields;
+  assign unused_fields = ^{np_hdr.qos, np_hdr.strb, np_hdr.last, np_hdr.nbeats, np_hdr.beat,
+                           np_hdr.id, np_hdr.tag, np_hdr.mtype, np_hdr.len};
+
+  // ===========================================================================
+  // Write issue
+  // ===========================================================================
+  pyl_tl_cpl_wr u_wr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .p_valid_i     (p_head_valid),
+      .p_beat_i      (p_head),
+      .p_pop_o       (p_pop),
+      .np_valid_i    (np_head_valid),
+      .np_beat_i     (np_head),
+      .np_go_i       (np_go),
+      .np_pop_o      (wr_np_pop),
+      .stale_i       (stale),
+      .fifo_room_i   (fifo_room),
+      .push_o        (push),
+      .push_posted_o (push_posted),
+      .push_tag_o    (push_tag),
+      .push_id_o     (push_id),
+      .push_relaxed_o(push_relaxed),
+      .push_stale_o  (push_stale),
+      .aw_valid_o    (aw_valid_o),
+      .aw_ready_i    (aw_ready_i),
+      .aw_o          (aw_o),
+      .w_valid_o     (w_valid_o),
+      .w_ready_i     (w_ready_i),
+      .w_o           (w_o),
+      .active_o      (wr_active)
+  );
+
+  // ===========================================================================
+  // Write responses
+  // ===========================================================================
+  pyl_tl_cpl_bresp #(
+      .WRITES(WRITES)
+  ) u_bresp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (push),
+      .push_posted_i (push_posted),
+      .push_tag_i    (push_tag),
+      .push_id_i     (push_id),
+      .push_relaxed_i(push_relaxed),
+      .push_stale_i  (push_stale),
+      .room_o        (fifo_room),
+      .session_end_i (session_end_i),
+      .b_valid_i     (b_head_valid),
+      .b_i           (b_head),
+      .b_pop_o       (b_pop),
+      .cpl_valid_o   (cplwr_valid),
+      .cpl_hdr_o     (cplwr_hdr),
+      .cpl_room_i    (cplwr_room),
+      .p_done_o      (p_done_o),
+      .p_failed_o    (p_failed),
+      .count_o       (write_count)
+  );
+
+  // ===========================================================================
+  // Read issue and read data
+  // ===========================================================================
+  pyl_tl_cpl_rd #(
+      .READS(READS)
+  ) u_rd (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .np_valid_i   (np_head_valid),
+      .np_beat_i    (np_head),
+      .np_go_i      (np_go),
+      .np_pop_o     (rd_np_pop),
+      .stale_i      (stale),
+      .session_end_i(session_end_i),
+      .ar_valid_o   (ar_valid_o),
+      .ar_ready_i   (ar_ready_i),
+      .ar_o         (ar_o),
+      .r_valid_i    (r_head_valid),
+      .r_i          (r_head),
+      .r_pop_o      (r_pop),
+      .chunk_valid_o(chunk_valid),
+      .chunk_o      (chunk),
+      .chunk_room_i (chunk_room),
+      .count_o      (read_count),
+      .open_o       (asm_open)
+  );
+
+  // ===========================================================================
+  // Completion output
+  // ===========================================================================
+  pyl_tl_cpl_emit u_emit (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .session_end_i(session_end_i),
+      .wr_valid_i   (cplwr_valid),
+      .wr_hdr_i     (cplwr_hdr),
+      .wr_room_o    (cplwr_room),
+      .rd_valid_i   (chunk_valid),
+      .rd_chunk_i   (chunk),
+      .rd_room_o    (chunk_room),
+      .cpl_valid_o  (cpl_valid_o),
+      .cpl_ready_i  (cpl_ready_i),
+      .cpl_beat_o   (cpl_beat_o),
+      .empty_o      (emit_empty)
+  );
+
+  // ===========================================================================
+  // Drain, idle and outstanding count
+  // ===========================================================================
+  logic state_empty;
+  logic [8:0] total;
+
+  assign state_empty = write_count == '0 && read_count == '0 && !wr_active && !aw_valid_o
+                       && !w_valid_o && !ar_valid_o && !asm_open && emit_empty
+                       && !p_head_valid && !np_head_valid && !b_head_valid && !r_head_valid;
+
+  // Idle is taken only from a cycle with no offer, so no transfer can make the
+  // registered flag wrong in the next cycle.
+  assign idle_d = state_empty && !p_valid_i && !np_valid_i && !b_valid_i && !r_valid_i;
+
+  always_comb begin
+    draining_d = draining_q;
+    if (state_empty) begin
+      draining_d = 1'b0;
+    end
+    if (session_end_i) begin
+      draining_d = 1'b1;
+    end
+  end
+
+  assign total         = 9'(write_count) + 9'(read_count);
+  assign outstanding_d = total[8] ? 8'd255 : total[7:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      draining_q    <= 1'b0;
+      idle_q        <= 1'b1;
+      outstanding_q <= '0;
+    end else begin
+      draining_q    <= draining_d;
+      idle_q        <= idle_d;
+      outstanding_q <= outstanding_d;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  // Busy covers held valids, skid readies still to rise after reset, a
+  // pending event pulse, and the idle, drain and count flags still to settle.
+  assign busy_o = !p_ready_o || !np_ready_o || !b_ready_o || !r_ready_o
+                  || p_head_valid || np_head_valid || b_head_valid || r_head_valid
+                  || wr_active || aw_valid_o || w_valid_o || ar_valid_o || !emit_empty
+                  || p_failed || (state_empty && (!idle_q || draining_q))
+                  || outstanding_q != outstanding_d;
+
+  assign idle_o        = idle_q;
+  assign outstanding_o = outstanding_q;
+  assign events_o      = '{p_failed: p_failed};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `PYL_ASSERT_HANDSHAKE(a_p, p_valid_i, p_ready_o, p_beat_i)
+  `PYL_ASSERT_HANDSHAKE(a_np, np_valid_i, np_ready_o, np_beat_i)
+  `PYL_ASSERT_HANDSHAKE(a_b, b_valid_i, b_ready_o, b_i)
+  `PYL_ASSERT_HANDSHAKE(a_r, r_valid_i, r_ready_o, r_i)
+  `PYL_ASSERT(a_one_np_taker, !(wr_np_pop && rd_np_pop))
+  `PYL_ASSERT(a_idle_means_empty, idle_o |-> (write_count == '0 && read_count == '0 && !wr_active))
+  `PYL_ASSERT_KNOWN(a_known_ctrl, {aw_valid_o, w_valid_o, b_ready_o, ar_valid_o, r_ready_o,
+                                   p_ready_o, np_ready_o, cpl_valid_o, idle_o, busy_o})
+  `PYL_COVER(c_stale_issue, push && push_stale)
+  `PYL_COVER(c_np_waits, np_head_valid && np_head.sop && !np_go)
+
+endmodule
