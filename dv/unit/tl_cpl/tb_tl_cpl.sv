@@ -142,6 +142,7 @@ module tb_tl_cpl;
   // Test configuration
   // ===========================================================================
   string  test_name;
+  string  mode;
   int     seed;
   int     n_txn;
   int     pct_read;
@@ -1022,6 +1023,10 @@ module tb_tl_cpl;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("mode=%s", mode)) mode = test_name;
+    if (mode.len() > 2 && mode.substr(mode.len() - 2, mode.len() - 1) == "_2") begin
+      mode = mode.substr(0, mode.len() - 3);
+    end
     void'($urandom(seed));
     n_txn = 600;
     pct_read = 50;
@@ -1052,7 +1057,7 @@ module tb_tl_cpl;
     lat_ax_reset = 0;
     release_cycle = -1;
 
-    case (test_name)
+    case (mode)
       "writes_random": begin
         pct_read = 0;
         n_txn    = 800;
@@ -1165,7 +1170,7 @@ module tb_tl_cpl;
     if (outstanding != 0 || !idle) fail("not idle at the end");
     if (busy) fail("busy_o high at rest");
     if (reset_at > 0 && first_offers < 2) fail("no offer in the first cycle after a reset");
-    if (test_name == "latency") begin
+    if (mode == "latency") begin
       $display("MEASURE %s sop offered to AWVALID or ARVALID: %0d cycles (target 2)", test_name,
                lat_ax_max);
       $display("MEASURE %s offer in the first cycle after reset to AWVALID or ARVALID: %0d cycles",
@@ -1175,6 +1180,12 @@ module tb_tl_cpl;
       $display("MEASURE %s last R beat of any chunk to its completion valid, queueing included: %0d cycles",
                test_name, lat_cpl_all);
       if (lat_ax_max > 2 || lat_cpl_max > 2 || lat_ax_max == 0 || lat_cpl_max == 0) fail("latency target missed");
+    end
+    begin
+      int stale_count;
+      stale_count = 0;
+      foreach (all_txn[i]) if (all_txn[i].stale) stale_count++;
+      $display("%s: %0d stale transactions", test_name, stale_count);
     end
     $display("%s: %0d transactions, %0d completions, %0d posted B, %0d R beats, %0d cycles",
              test_name, generated, cpl_seen, posted_b, r_count, cycle);
