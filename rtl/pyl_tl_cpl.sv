@@ -5,38 +5,38 @@
 module pyl_tl_cpl
   import pyl_tl_pkg::*;
 (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    output logic                  aw_valid_o,
-    input  logic                  aw_ready_i,
-    output axi_ax_t               aw_o,
-    output logic                  w_valid_o,
-    input  logic                  w_ready_i,
-    output axi_w_t                w_o,
-    input  logic                  b_valid_i,
-    output logic                  b_ready_o,
-    input  axi_b_t                b_i,
-    output logic                  ar_valid_o,
-    input  logic                  ar_ready_i,
-    output axi_ax_t               ar_o,
-    input  logic                  r_valid_i,
-    output logic                  r_ready_o,
-    input  axi_r_t                r_i,
-    input  logic                  p_valid_i,
-    output logic                  p_ready_o,
-    input  msg_beat_t             p_beat_i,
-    input  logic                  np_valid_i,
-    output logic                  np_ready_o,
-    input  msg_beat_t             np_beat_i,
-    output logic                  cpl_valid_o,
-    input  logic                  cpl_ready_i,
-    output msg_beat_t             cpl_beat_o,
-    output logic      [STAMP_W-1:0] p_done_o,
-    input  logic                  session_end_i,
-    output logic                  idle_o,
-    output logic      [        7:0] outstanding_o,
-    output cpl_events_t           events_o,
-    output logic                  busy_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    output logic                      aw_valid_o,
+    input  logic                      aw_ready_i,
+    output axi_ax_t                   aw_o,
+    output logic                      w_valid_o,
+    input  logic                      w_ready_i,
+    output axi_w_t                    w_o,
+    input  logic                      b_valid_i,
+    output logic                      b_ready_o,
+    input  axi_b_t                    b_i,
+    output logic                      ar_valid_o,
+    input  logic                      ar_ready_i,
+    output axi_ax_t                   ar_o,
+    input  logic                      r_valid_i,
+    output logic                      r_ready_o,
+    input  axi_r_t                    r_i,
+    input  logic                      p_valid_i,
+    output logic                      p_ready_o,
+    input  msg_beat_t                 p_beat_i,
+    input  logic                      np_valid_i,
+    output logic                      np_ready_o,
+    input  msg_beat_t                 np_beat_i,
+    output logic                      cpl_valid_o,
+    input  logic                      cpl_ready_i,
+    output msg_beat_t                 cpl_beat_o,
+    output logic        [STAMP_W-1:0] p_done_o,
+    input  logic                      session_end_i,
+    output logic                      idle_o,
+    output logic        [        7:0] outstanding_o,
+    output cpl_events_t               events_o,
+    output logic                      busy_o
 );
 
   `include "pyl_assert.svh"
@@ -158,9 +158,9 @@ module pyl_tl_cpl
   assign np_go     = np_hdr.relaxed || !stamp_gap[STAMP_W-1];
 
   // Everything taken after a session end belongs to the ended session
-  assign stale = draining_q || session_end_i;
+  assign stale     = draining_q || session_end_i;
 
-  assign np_pop = wr_np_pop || rd_np_pop;
+  assign np_pop    = wr_np_pop || rd_np_pop;
 
   logic unused_fields;
   assign unused_fields = ^{np_hdr.qos, np_hdr.strb, np_hdr.last, np_hdr.nbeats, np_hdr.beat,
@@ -319,9 +319,9 @@ module pyl_tl_cpl
                   || p_failed || (state_empty && (!idle_q || draining_q))
                   || outstanding_q != outstanding_d;
 
-  assign idle_o        = idle_q;
+  assign idle_o = idle_q;
   assign outstanding_o = outstanding_q;
-  assign events_o      = '{p_failed: p_failed};
+  assign events_o = '{p_failed: p_failed};
 
   // ===========================================================================
   // Assertions

@@ -8,25 +8,25 @@ module pyl_tl_cpl_bresp
     parameter  int unsigned WRITES  = 64,
     localparam int unsigned ENTRY_W = $clog2(WRITES)
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   push_i,
-    input  logic                   push_posted_i,
-    input  logic [TAG_FIELD_W-1:0] push_tag_i,
-    input  logic [   ID_MAX_W-1:0] push_id_i,
-    input  logic                   push_relaxed_i,
-    input  logic                   push_stale_i,
-    output logic                   room_o,
-    input  logic                   session_end_i,
-    input  logic                   b_valid_i,
-    input  axi_b_t                 b_i,
-    output logic                   b_pop_o,
-    output logic                   cpl_valid_o,
-    output slot_t                  cpl_hdr_o,
-    input  logic                   cpl_room_i,
-    output logic [    STAMP_W-1:0] p_done_o,
-    output logic                   p_failed_o,
-    output logic [      ENTRY_W:0] count_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     push_i,
+    input  logic                     push_posted_i,
+    input  logic   [TAG_FIELD_W-1:0] push_tag_i,
+    input  logic   [   ID_MAX_W-1:0] push_id_i,
+    input  logic                     push_relaxed_i,
+    input  logic                     push_stale_i,
+    output logic                     room_o,
+    input  logic                     session_end_i,
+    input  logic                     b_valid_i,
+    input  axi_b_t                   b_i,
+    output logic                     b_pop_o,
+    output logic                     cpl_valid_o,
+    output slot_t                    cpl_hdr_o,
+    input  logic                     cpl_room_i,
+    output logic   [    STAMP_W-1:0] p_done_o,
+    output logic                     p_failed_o,
+    output logic   [      ENTRY_W:0] count_o
 );
 
   `include "pyl_assert.svh"
@@ -37,11 +37,11 @@ module pyl_tl_cpl_bresp
   // ===========================================================================
   // Declarations
   // ===========================================================================
-  entry_mask_t            stale_q;
-  logic                   posted_q  [WRITES];
-  logic [TAG_FIELD_W-1:0] tag_q     [WRITES];
-  logic [ID_MAX_W-1:0]    id_q      [WRITES];
-  logic                   relaxed_q [WRITES];
+  entry_mask_t                   stale_q;
+  logic                          posted_q [WRITES];
+  logic        [TAG_FIELD_W-1:0] tag_q    [WRITES];
+  logic        [   ID_MAX_W-1:0] id_q     [WRITES];
+  logic                          relaxed_q[WRITES];
 
   entry_t wr_ptr_d, wr_ptr_q;
   entry_t rd_ptr_d, rd_ptr_q;

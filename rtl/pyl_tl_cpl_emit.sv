@@ -8,19 +8,19 @@ module pyl_tl_cpl_emit
     parameter int unsigned RD_DEPTH = 2,
     parameter int unsigned WR_DEPTH = 2
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        session_end_i,
-    input  logic                        wr_valid_i,
-    input  slot_t                       wr_hdr_i,
-    output logic                        wr_room_o,
-    input  logic                        rd_valid_i,
-    input  slot_t     [CHUNK_SLOTS:0]   rd_chunk_i,
-    output logic                        rd_room_o,
-    output logic                        cpl_valid_o,
-    input  logic                        cpl_ready_i,
-    output msg_beat_t                   cpl_beat_o,
-    output logic                        empty_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      session_end_i,
+    input  logic                      wr_valid_i,
+    input  slot_t                     wr_hdr_i,
+    output logic                      wr_room_o,
+    input  logic                      rd_valid_i,
+    input  slot_t     [CHUNK_SLOTS:0] rd_chunk_i,
+    output logic                      rd_room_o,
+    output logic                      cpl_valid_o,
+    input  logic                      cpl_ready_i,
+    output msg_beat_t                 cpl_beat_o,
+    output logic                      empty_o
 );
 
   `include "pyl_assert.svh"
@@ -36,7 +36,7 @@ module pyl_tl_cpl_emit
   // Declarations
   // ===========================================================================
   chunk_t rd_mem_q[RD_DEPTH];
-  slot_t wr_mem_q[WR_DEPTH];
+  slot_t  wr_mem_q[WR_DEPTH];
   logic [RD_PTR_W-1:0] rd_wptr_d, rd_wptr_q;
   logic [RD_PTR_W-1:0] rd_rptr_d, rd_rptr_q;
   logic [RD_PTR_W:0] rd_count_d, rd_count_q;
@@ -53,10 +53,10 @@ module pyl_tl_cpl_emit
   // ===========================================================================
   // Queue heads, falling through when empty
   // ===========================================================================
-  logic rd_head_valid;
+  logic   rd_head_valid;
   chunk_t rd_head;
-  logic wr_head_valid;
-  slot_t wr_head;
+  logic   wr_head_valid;
+  slot_t  wr_head;
 
   assign rd_head_valid = rd_count_q != '0 || rd_valid_i;
   assign rd_head       = (rd_count_q != '0) ? rd_mem_q[rd_rptr_q] : rd_chunk_i;
@@ -129,12 +129,12 @@ module pyl_tl_cpl_emit
   assign wr_push = wr_valid_i;
 
   always_comb begin
-    rd_wptr_d  = rd_wptr_q + RD_PTR_W'(rd_push);
-    rd_rptr_d  = rd_rptr_q + RD_PTR_W'(rd_pop);
-    rd_count_d = rd_count_q + (RD_PTR_W + 1)'(rd_push) - (RD_PTR_W + 1)'(rd_pop);
-    wr_wptr_d  = wr_wptr_q + WR_PTR_W'(wr_push);
-    wr_rptr_d  = wr_rptr_q + WR_PTR_W'(wr_pop);
-    wr_count_d = wr_count_q + (WR_PTR_W + 1)'(wr_push) - (WR_PTR_W + 1)'(wr_pop);
+    rd_wptr_d   = rd_wptr_q + RD_PTR_W'(rd_push);
+    rd_rptr_d   = rd_rptr_q + RD_PTR_W'(rd_pop);
+    rd_count_d  = rd_count_q + (RD_PTR_W + 1)'(rd_push) - (RD_PTR_W + 1)'(rd_pop);
+    wr_wptr_d   = wr_wptr_q + WR_PTR_W'(wr_push);
+    wr_rptr_d   = wr_rptr_q + WR_PTR_W'(wr_pop);
+    wr_count_d  = wr_count_q + (WR_PTR_W + 1)'(wr_push) - (WR_PTR_W + 1)'(wr_pop);
 
     part_d      = part_q;
     prefer_wr_d = prefer_wr_q;
@@ -147,13 +147,13 @@ module pyl_tl_cpl_emit
       part_d      = rd_beat_last ? '0 : part_q + part_t'(1);
       prefer_wr_d = rd_beat_last ? 1'b1 : prefer_wr_q;
     end else if (send_wr) begin
-      out_valid_d          = 1'b1;
-      out_d                = '0;
-      out_d.slots[0]       = wr_head;
-      out_d.count          = SLOT_CNT_W'(1);
-      out_d.sop            = 1'b1;
-      out_d.eop            = 1'b1;
-      prefer_wr_d          = 1'b0;
+      out_valid_d    = 1'b1;
+      out_d          = '0;
+      out_d.slots[0] = wr_head;
+      out_d.count    = SLOT_CNT_W'(1);
+      out_d.sop      = 1'b1;
+      out_d.eop      = 1'b1;
+      prefer_wr_d    = 1'b0;
     end
 
     // Queued completions of an ended session are dropped

@@ -5,28 +5,28 @@
 module pyl_tl_cpl_rd
   import pyl_tl_pkg::*;
 #(
-    parameter  int unsigned READS  = 64,
+    parameter  int unsigned READS   = 64,
     localparam int unsigned ENTRY_W = $clog2(READS)
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              np_valid_i,
-    input  msg_beat_t                         np_beat_i,
-    input  logic                              np_go_i,
-    output logic                              np_pop_o,
-    input  logic                              stale_i,
-    input  logic                              session_end_i,
-    output logic                              ar_valid_o,
-    input  logic                              ar_ready_i,
-    output axi_ax_t                           ar_o,
-    input  logic                              r_valid_i,
-    input  axi_r_t                            r_i,
-    output logic                              r_pop_o,
-    output logic                              chunk_valid_o,
-    output slot_t     [   CHUNK_SLOTS:0]      chunk_o,
-    input  logic                              chunk_room_i,
-    output logic      [     ENTRY_W:0]        count_o,
-    output logic                              open_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      np_valid_i,
+    input  msg_beat_t                 np_beat_i,
+    input  logic                      np_go_i,
+    output logic                      np_pop_o,
+    input  logic                      stale_i,
+    input  logic                      session_end_i,
+    output logic                      ar_valid_o,
+    input  logic                      ar_ready_i,
+    output axi_ax_t                   ar_o,
+    input  logic                      r_valid_i,
+    input  axi_r_t                    r_i,
+    output logic                      r_pop_o,
+    output logic                      chunk_valid_o,
+    output slot_t     [CHUNK_SLOTS:0] chunk_o,
+    input  logic                      chunk_room_i,
+    output logic      [    ENTRY_W:0] count_o,
+    output logic                      open_o
 );
 
   `include "pyl_assert.svh"
@@ -44,20 +44,20 @@ module pyl_tl_cpl_rd
   // ===========================================================================
 
   // Read table: per-ID lists from head to tail, linked by next
-  entry_mask_t             valid_q;
-  entry_mask_t             head_q;
-  entry_mask_t             tail_q;
-  entry_mask_t             stale_q;
-  entry_t                  next_q     [READS];
-  logic [ID_MAX_W-1:0]     id_q       [READS];
-  logic [TAG_FIELD_W-1:0]  tag_q      [READS];
-  logic                    relaxed_q  [READS];
-  logic [2:0]              size_q     [READS];
-  logic [1:0]              burst_q    [READS];
-  beat_idx_t               len_q      [READS];
-  lane_t                   off_q      [READS];
-  beat_idx_t               beats_q    [READS];
-  logic [ENTRY_W:0]        count_d, count_q;
+  entry_mask_t                   valid_q;
+  entry_mask_t                   head_q;
+  entry_mask_t                   tail_q;
+  entry_mask_t                   stale_q;
+  entry_t                        next_q   [READS];
+  logic        [   ID_MAX_W-1:0] id_q     [READS];
+  logic        [TAG_FIELD_W-1:0] tag_q    [READS];
+  logic                          relaxed_q[READS];
+  logic        [            2:0] size_q   [READS];
+  logic        [            1:0] burst_q  [READS];
+  beat_idx_t                     len_q    [READS];
+  lane_t                         off_q    [READS];
+  beat_idx_t                     beats_q  [READS];
+  logic [ENTRY_W:0] count_d, count_q;
 
   // Completion in assembly
   logic asm_valid_d, asm_valid_q;

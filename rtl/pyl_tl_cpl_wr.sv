@@ -5,30 +5,30 @@
 module pyl_tl_cpl_wr
   import pyl_tl_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         p_valid_i,
-    input  msg_beat_t                    p_beat_i,
-    output logic                         p_pop_o,
-    input  logic                         np_valid_i,
-    input  msg_beat_t                    np_beat_i,
-    input  logic                         np_go_i,
-    output logic                         np_pop_o,
-    input  logic                         stale_i,
-    input  logic                         fifo_room_i,
-    output logic                         push_o,
-    output logic                         push_posted_o,
-    output logic     [TAG_FIELD_W-1:0]   push_tag_o,
-    output logic     [   ID_MAX_W-1:0]   push_id_o,
-    output logic                         push_relaxed_o,
-    output logic                         push_stale_o,
-    output logic                         aw_valid_o,
-    input  logic                         aw_ready_i,
-    output axi_ax_t                      aw_o,
-    output logic                         w_valid_o,
-    input  logic                         w_ready_i,
-    output axi_w_t                       w_o,
-    output logic                         active_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        p_valid_i,
+    input  msg_beat_t                   p_beat_i,
+    output logic                        p_pop_o,
+    input  logic                        np_valid_i,
+    input  msg_beat_t                   np_beat_i,
+    input  logic                        np_go_i,
+    output logic                        np_pop_o,
+    input  logic                        stale_i,
+    input  logic                        fifo_room_i,
+    output logic                        push_o,
+    output logic                        push_posted_o,
+    output logic      [TAG_FIELD_W-1:0] push_tag_o,
+    output logic      [   ID_MAX_W-1:0] push_id_o,
+    output logic                        push_relaxed_o,
+    output logic                        push_stale_o,
+    output logic                        aw_valid_o,
+    input  logic                        aw_ready_i,
+    output axi_ax_t                     aw_o,
+    output logic                        w_valid_o,
+    input  logic                        w_ready_i,
+    output axi_w_t                      w_o,
+    output logic                        active_o
 );
 
   `include "pyl_assert.svh"
@@ -62,7 +62,7 @@ module pyl_tl_cpl_wr
   slot_cnt_t chunk_slot_d, chunk_slot_q;
 
   // Slots left over from the last beat taken
-  slot_t      [LEFT_SLOTS-1:0] left_d, left_q;
+  slot_t [LEFT_SLOTS-1:0] left_d, left_q;
   slot_strb_t [LEFT_SLOTS-1:0] left_strb_d, left_strb_q;
   slot_cnt_t left_cnt_d, left_cnt_q;
 
@@ -86,19 +86,19 @@ module pyl_tl_cpl_wr
   logic np_cand;
   logic pick_np;
 
-  assign p_hdr   = req_hdr_t'(p_beat_i.slots[0]);
-  assign np_hdr  = req_hdr_t'(np_beat_i.slots[0]);
+  assign p_hdr = req_hdr_t'(p_beat_i.slots[0]);
+  assign np_hdr = req_hdr_t'(np_beat_i.slots[0]);
 
-  assign src_beat  = src_np_q ? np_beat_i : p_beat_i;
+  assign src_beat = src_np_q ? np_beat_i : p_beat_i;
   assign src_valid = src_np_q ? np_valid_i : p_valid_i;
-  assign src_hdr   = src_np_q ? np_hdr.common : p_hdr.common;
+  assign src_hdr = src_np_q ? np_hdr.common : p_hdr.common;
 
-  assign p_cand  = p_valid_i && p_beat_i.sop && p_hdr.common.mtype == MSG_P_WR;
+  assign p_cand = p_valid_i && p_beat_i.sop && p_hdr.common.mtype == MSG_P_WR;
   assign np_cand = np_valid_i && np_beat_i.sop && np_hdr.common.mtype == MSG_NP_WR && np_go_i;
   assign pick_np = np_cand && (!p_cand || prefer_np_q);
 
   assign start_beat = pick_np ? np_beat_i : p_beat_i;
-  assign start_hdr  = pick_np ? np_hdr : p_hdr;
+  assign start_hdr = pick_np ? np_hdr : p_hdr;
 
   // ===========================================================================
   // Incoming data slots
@@ -121,11 +121,11 @@ module pyl_tl_cpl_wr
     return sop ? (strb ? 2'd2 : 2'd1) : 2'd0;
   endfunction
 
-  assign in_skip       = skip_of(src_beat.sop, src_hdr.strb);
-  assign in_cnt        = slot_cnt_t'(src_beat.count) - slot_cnt_t'(in_skip);
+  assign in_skip = skip_of(src_beat.sop, src_hdr.strb);
+  assign in_cnt = slot_cnt_t'(src_beat.count) - slot_cnt_t'(in_skip);
   assign in_chunk_strb = !src_beat.sop ? chunk_strb_q
                        : src_hdr.strb ? src_beat.slots[1] : {SLOT_W{1'b1}};
-  assign in_base       = src_beat.sop ? '0 : chunk_slot_q;
+  assign in_base = src_beat.sop ? '0 : chunk_slot_q;
 
   always_comb begin
     for (int s = 0; s < BEAT_SLOTS; s++) begin
@@ -248,11 +248,11 @@ module pyl_tl_cpl_wr
   assign start = (!active_q || finishing) && !take_cont && (!aw_valid_q || aw_ready_i)
                  && fifo_room_i && (p_cand || np_cand);
 
-  assign start_skip       = skip_of(1'b1, start_hdr.common.strb);
-  assign start_cnt        = slot_cnt_t'(start_beat.count) - slot_cnt_t'(start_skip);
+  assign start_skip = skip_of(1'b1, start_hdr.common.strb);
+  assign start_cnt = slot_cnt_t'(start_beat.count) - slot_cnt_t'(start_skip);
   assign start_chunk_strb = start_hdr.common.strb ? start_beat.slots[1] : {SLOT_W{1'b1}};
-  assign start_off        = lane_t'(start_hdr.addr) & ~((lane_t'(1) << start_hdr.size) - lane_t'(1));
-  assign wrap_bytes       = (11'(start_hdr.axlen) + 11'd1) << start_hdr.size;
+  assign start_off = lane_t'(start_hdr.addr) & ~((lane_t'(1) << start_hdr.size) - lane_t'(1));
+  assign wrap_bytes = (11'(start_hdr.axlen) + 11'd1) << start_hdr.size;
 
   // ===========================================================================
   // Next state
@@ -309,19 +309,19 @@ module pyl_tl_cpl_wr
 
     // New transaction, its header slots go straight to the leftover register
     if (start) begin
-      active_d     = 1'b1;
-      src_np_d     = pick_np;
-      prefer_np_d  = !pick_np;
-      size_d       = start_hdr.size;
-      burst_d      = start_hdr.burst;
-      len_d        = start_hdr.axlen;
-      wbeat_d      = '0;
-      off_d        = start_off;
+      active_d = 1'b1;
+      src_np_d = pick_np;
+      prefer_np_d = !pick_np;
+      size_d = start_hdr.size;
+      burst_d = start_hdr.burst;
+      len_d = start_hdr.axlen;
+      wbeat_d = '0;
+      off_d = start_off;
       wrap_mask_d  = (start_hdr.burst == BURST_WRAP && wrap_bytes < 11'(DATA_BYTES))
                      ? lane_t'(wrap_bytes - 11'd1) : {LANE_W{1'b1}};
       chunk_strb_d = start_chunk_strb;
       chunk_slot_d = start_cnt;
-      left_cnt_d   = start_cnt;
+      left_cnt_d = start_cnt;
       for (int s = 0; s < LEFT_SLOTS; s++) begin
         left_d[s]      = '0;
         left_strb_d[s] = '0;
@@ -387,8 +387,8 @@ module pyl_tl_cpl_wr
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign p_pop_o  = (take_cont && !src_np_q) || (start && !pick_np);
-  assign np_pop_o = (take_cont && src_np_q) || (start && pick_np);
+  assign p_pop_o        = (take_cont && !src_np_q) || (start && !pick_np);
+  assign np_pop_o       = (take_cont && src_np_q) || (start && pick_np);
 
   assign push_o         = start;
   assign push_posted_o  = !pick_np;
@@ -397,11 +397,11 @@ module pyl_tl_cpl_wr
   assign push_relaxed_o = start_hdr.common.relaxed;
   assign push_stale_o   = stale_i;
 
-  assign aw_valid_o = aw_valid_q;
-  assign aw_o       = aw_q;
-  assign w_valid_o  = w_valid_q;
-  assign w_o        = w_q;
-  assign active_o   = active_q;
+  assign aw_valid_o     = aw_valid_q;
+  assign aw_o           = aw_q;
+  assign w_valid_o      = w_valid_q;
+  assign w_o            = w_q;
+  assign active_o       = active_q;
 
   logic unused_fields;
   assign unused_fields = ^{src_hdr.qos, src_hdr.relaxed, src_hdr.last, src_hdr.nbeats, src_hdr.beat,

@@ -13,34 +13,34 @@ module tb_tl_cpl;
   // Transactions
   // ===========================================================================
   class txn_c;
-    int          idx;
-    bit          is_read;
-    bit          posted;
-    bit          stale;
-    bit          done;
-    int          tag;
-    int          id;
-    bit          relaxed;
-    int          stamp;
-    longint      addr;
-    int          len;
-    int          size;
-    int          burst;
-    int          cache;
-    int          prot;
-    int          qos;
-    byte         data     [16][64];
-    bit          strb     [16][64];
-    byte         exp_data [16][64];
-    int          exp_resp [16];
-    bit          got      [16];
-    longint      r_cycle  [16];
-    int          r_order  [16];
-    int          next_cpl;
-    int          bresp;
-    bit          bdone;
-    longint      offer_cycle;
-    msg_beat_t   beats    [$];
+    int        idx;
+    bit        is_read;
+    bit        posted;
+    bit        stale;
+    bit        done;
+    int        tag;
+    int        id;
+    bit        relaxed;
+    int        stamp;
+    longint    addr;
+    int        len;
+    int        size;
+    int        burst;
+    int        cache;
+    int        prot;
+    int        qos;
+    byte       data        [16] [64];
+    bit        strb        [16] [64];
+    byte       exp_data    [16] [64];
+    int        exp_resp    [16];
+    bit        got         [16];
+    longint    r_cycle     [16];
+    int        r_order     [16];
+    int        next_cpl;
+    int        bresp;
+    bit        bdone;
+    longint    offer_cycle;
+    msg_beat_t beats       [ $];
   endclass
 
   // ===========================================================================
@@ -64,37 +64,37 @@ module tb_tl_cpl;
   // ===========================================================================
   // Unit under test on its gated clock
   // ===========================================================================
-  logic               aw_valid;
-  logic               aw_ready;
-  axi_ax_t            aw;
-  logic               w_valid;
-  logic               w_ready;
-  axi_w_t             w;
-  logic               b_valid;
-  logic               b_ready;
-  axi_b_t             b;
-  logic               ar_valid;
-  logic               ar_ready;
-  axi_ax_t            ar;
-  logic               r_valid;
-  logic               r_ready;
-  axi_r_t             r;
-  logic               p_valid;
-  logic               p_ready;
-  msg_beat_t          p_beat;
-  logic               np_valid;
-  logic               np_ready;
-  msg_beat_t          np_beat;
-  logic               cpl_valid;
-  logic               cpl_ready;
-  msg_beat_t          cpl_beat;
-  logic [STAMP_W-1:0] p_done;
-  logic               session_end;
-  logic               idle;
-  logic [7:0]         outstanding;
-  cpl_events_t        events;
-  logic               busy;
-  logic               unit_clk;
+  logic                      aw_valid;
+  logic                      aw_ready;
+  axi_ax_t                   aw;
+  logic                      w_valid;
+  logic                      w_ready;
+  axi_w_t                    w;
+  logic                      b_valid;
+  logic                      b_ready;
+  axi_b_t                    b;
+  logic                      ar_valid;
+  logic                      ar_ready;
+  axi_ax_t                   ar;
+  logic                      r_valid;
+  logic                      r_ready;
+  axi_r_t                    r;
+  logic                      p_valid;
+  logic                      p_ready;
+  msg_beat_t                 p_beat;
+  logic                      np_valid;
+  logic                      np_ready;
+  msg_beat_t                 np_beat;
+  logic                      cpl_valid;
+  logic                      cpl_ready;
+  msg_beat_t                 cpl_beat;
+  logic        [STAMP_W-1:0] p_done;
+  logic                      session_end;
+  logic                      idle;
+  logic        [        7:0] outstanding;
+  cpl_events_t               events;
+  logic                      busy;
+  logic                      unit_clk;
 
   pyl_clk_gate u_gate (
       .clk_i    (clk),
@@ -141,29 +141,29 @@ module tb_tl_cpl;
   // ===========================================================================
   // Test configuration
   // ===========================================================================
-  string  test_name;
-  string  mode;
-  int     seed;
-  int     n_txn;
-  int     pct_read;
-  int     pct_posted;
-  int     pct_relaxed;
-  int     pct_sparse;
-  int     pct_err;
-  int     pct_gap;
-  int     pct_aw_ready;
-  int     pct_w_ready;
-  int     pct_ar_ready;
-  int     pct_cpl_ready;
-  int     b_lat_max;
-  int     r_lat_max;
-  int     pct_r_switch;
-  int     n_ids;
-  int     max_size;
-  bit     one_at_a_time;
-  int     session_end_at;
-  int     reset_at;
-  int     errors;
+  string test_name;
+  string mode;
+  int    seed;
+  int    n_txn;
+  int    pct_read;
+  int    pct_posted;
+  int    pct_relaxed;
+  int    pct_sparse;
+  int    pct_err;
+  int    pct_gap;
+  int    pct_aw_ready;
+  int    pct_w_ready;
+  int    pct_ar_ready;
+  int    pct_cpl_ready;
+  int    b_lat_max;
+  int    r_lat_max;
+  int    pct_r_switch;
+  int    n_ids;
+  int    max_size;
+  bit    one_at_a_time;
+  int    session_end_at;
+  int    reset_at;
+  int    errors;
 
   task automatic fail(input string msg);
     errors++;
@@ -199,8 +199,8 @@ module tb_tl_cpl;
   // ===========================================================================
   // Memories: the fabric's and the reference
   // ===========================================================================
-  byte mem     [longint];
-  byte ref_mem [longint];
+  byte mem    [longint];
+  byte ref_mem[longint];
 
   function automatic byte mem_rd(input longint a);
     return mem.exists(a) ? mem[a] : byte'(a * 7 + 3);
@@ -225,12 +225,12 @@ module tb_tl_cpl;
   // ===========================================================================
   // Generator, in the receiver's role
   // ===========================================================================
-  txn_c   all_txn   [$];
-  txn_c   p_pend    [$];
-  txn_c   np_pend   [$];
-  txn_c   tag_owner [64];
-  int     posted_arrived;
-  int     generated;
+  txn_c all_txn        [ $];
+  txn_c p_pend         [ $];
+  txn_c np_pend        [ $];
+  txn_c tag_owner      [64];
+  int   posted_arrived;
+  int   generated;
 
   function automatic int chunk_beats_of(input int size);
     return (size <= 4) ? 8 : (size == 5) ? 4 : 2;
@@ -272,16 +272,16 @@ module tb_tl_cpl;
 
   // Messages of a transaction, cut into beats of up to four slots
   task automatic build_msgs(input txn_c t);
-    slot_t     slots [$];
-    msg_beat_t mb;
-    int        bpc;
-    int        spb;
-    int        first;
-    int        nb;
-    logic [127:0] mask;
-    logic [1023:0] bytes;
-    bit        need_strb;
-    msg_type_e mtype;
+    slot_t              slots     [$];
+    msg_beat_t          mb;
+    int                 bpc;
+    int                 spb;
+    int                 first;
+    int                 nb;
+    logic      [ 127:0] mask;
+    logic      [1023:0] bytes;
+    bit                 need_strb;
+    msg_type_e          mtype;
     t.beats.delete();
     if (t.is_read) begin
       mb          = '0;
@@ -310,8 +310,9 @@ module tb_tl_cpl;
       if (first == 0) mtype = t.posted ? MSG_P_WR : MSG_NP_WR;
       else mtype = t.posted ? MSG_P_DATA : MSG_NP_DATA;
       slots.delete();
-      slots.push_back(make_hdr(t, mtype, 1 + int'(need_strb) + nb * spb, first, nb,
-                               first + nb > t.len, need_strb));
+      slots.push_back(
+          make_hdr(
+          t, mtype, 1 + int'(need_strb) + nb * spb, first, nb, first + nb > t.len, need_strb));
       if (need_strb) slots.push_back(slot_t'(mask));
       for (int s = 0; s < nb * spb; s++) slots.push_back(bytes[s*128+:128]);
       for (int s = 0; s < slots.size(); s += 4) begin
@@ -342,10 +343,10 @@ module tb_tl_cpl;
     longint bytes;
     longint page;
     longint span;
-    int     lens [4];
+    int     lens  [4];
     t = new();
     t.is_read = ($urandom_range(99) < pct_read);
-    t.posted  = !t.is_read && ($urandom_range(99) < pct_posted);
+    t.posted = !t.is_read && ($urandom_range(99) < pct_posted);
     if (!t.posted) begin
       tag = free_tag();
       if (tag < 0) return;
@@ -397,26 +398,26 @@ module tb_tl_cpl;
   // ===========================================================================
   // Offers on p and np, and the reset
   // ===========================================================================
-  txn_c   p_cur;
-  int     p_pos;
-  txn_c   np_cur;
-  int     np_pos;
-  bit     np_stop;
-  int     hold_reset;
-  bit     gen_on;
-  int     offered_p;
-  int     offered_np;
-  int     first_offers;
+  txn_c p_cur;
+  int   p_pos;
+  txn_c np_cur;
+  int   np_pos;
+  bit   np_stop;
+  int   hold_reset;
+  bit   gen_on;
+  int   offered_p;
+  int   offered_np;
+  int   first_offers;
 
   initial begin
-    rst_n      = 1'b0;
-    p_valid    = 1'b0;
-    np_valid   = 1'b0;
-    p_beat     = '0;
-    np_beat    = '0;
-    hold_reset = 4;
-    np_stop    = 0;
-    gen_on     = 1;
+    rst_n          = 1'b0;
+    p_valid        = 1'b0;
+    np_valid       = 1'b0;
+    p_beat         = '0;
+    np_beat        = '0;
+    hold_reset     = 4;
+    np_stop        = 0;
+    gen_on         = 1;
     generated      = 0;
     posted_arrived = 0;
     errors         = 0;
@@ -461,8 +462,9 @@ module tb_tl_cpl;
           p_cur.offer_cycle = -1;
           offered_p++;
         end
-        if (p_cur != null && ($urandom_range(99) >= pct_gap || p_pos > 0 && one_at_a_time
-                              || force_offer)) begin
+        if (p_cur != null && ($urandom_range(
+                99
+            ) >= pct_gap || p_pos > 0 && one_at_a_time || force_offer)) begin
           if (force_offer) first_offers++;
           p_valid <= 1'b1;
           p_beat  <= p_cur.beats[p_pos];
@@ -488,8 +490,9 @@ module tb_tl_cpl;
           np_cur.offer_cycle = -1;
           offered_np++;
         end
-        if (np_cur != null && ($urandom_range(99) >= pct_gap || np_pos > 0 && one_at_a_time
-                               || force_offer)) begin
+        if (np_cur != null && ($urandom_range(
+                99
+            ) >= pct_gap || np_pos > 0 && one_at_a_time || force_offer)) begin
           if (force_offer) first_offers++;
           np_valid <= 1'b1;
           np_beat  <= np_cur.beats[np_pos];
@@ -508,23 +511,23 @@ module tb_tl_cpl;
     longint due;
   } rd_state_t;
 
-  txn_c      p_issue    [$];
-  txn_c      npw_issue  [$];
-  txn_c      npr_issue  [$];
-  txn_c      np_order   [$];
-  txn_c      aw_list    [$];
+  txn_c      p_issue       [$];
+  txn_c      npw_issue     [$];
+  txn_c      npr_issue     [$];
+  txn_c      np_order      [$];
+  txn_c      aw_list       [$];
   int        aw_wbeat;
-  axi_w_t    w_buf      [$];
-  txn_c      b_list     [$];
-  longint    b_due      [$];
-  rd_state_t rd_list    [$];
+  axi_w_t    w_buf         [$];
+  txn_c      b_list        [$];
+  longint    b_due         [$];
+  rd_state_t rd_list       [$];
   int        rd_out;
   int        wr_out;
   int        posted_b;
   int        p_failed_exp;
   int        p_failed_seen;
   int        r_count;
-  txn_c      r_log      [$];
+  txn_c      r_log         [$];
   int        last_rid;
   bit        aw_seen;
   bit        ar_seen;
@@ -568,8 +571,8 @@ module tb_tl_cpl;
       void'(np_order.pop_front());
     end
     if (!t.relaxed && posted_b < t.stamp) begin
-      fail($sformatf("NP transaction %0d issued with %0d of %0d earlier posted B", t.idx,
-                     posted_b, t.stamp));
+      fail($sformatf(
+           "NP transaction %0d issued with %0d of %0d earlier posted B", t.idx, posted_b, t.stamp));
     end
     note_ax_latency(t);
   endtask
@@ -587,17 +590,17 @@ module tb_tl_cpl;
     end
   endtask
 
-  axi_ax_t aw_hold;
-  axi_ax_t ar_hold;
-  axi_w_t  w_hold;
-  bit      aw_wait;
-  bit      ar_wait;
-  bit      w_wait;
-  bit      b_wait;
-  bit      r_wait;
-  axi_b_t  b_hold;
-  axi_r_t  r_hold;
-  bit      cpl_wait;
+  axi_ax_t   aw_hold;
+  axi_ax_t   ar_hold;
+  axi_w_t    w_hold;
+  bit        aw_wait;
+  bit        ar_wait;
+  bit        w_wait;
+  bit        b_wait;
+  bit        r_wait;
+  axi_b_t    b_hold;
+  axi_r_t    r_hold;
+  bit        cpl_wait;
   msg_beat_t cpl_hold;
 
   always @(posedge clk) begin
@@ -608,13 +611,13 @@ module tb_tl_cpl;
       ar_ready <= 1'b0;
       b_valid  <= 1'b0;
       r_valid  <= 1'b0;
-      aw_seen  = 0;
-      ar_seen  = 0;
-      aw_wait  = 0;
-      ar_wait  = 0;
-      w_wait   = 0;
-      b_wait   = 0;
-      r_wait   = 0;
+      aw_seen = 0;
+      ar_seen = 0;
+      aw_wait = 0;
+      ar_wait = 0;
+      w_wait  = 0;
+      b_wait  = 0;
+      r_wait  = 0;
       aw_list.delete();
       w_buf.delete();
       b_list.delete();
@@ -627,10 +630,10 @@ module tb_tl_cpl;
       aw_wbeat = 0;
       r_log.delete();
       p_failed_seen = 0;
-      p_failed_exp  = 0;
-      ref_mem  = mem;
-      rd_out   = 0;
-      wr_out   = 0;
+      p_failed_exp = 0;
+      ref_mem = mem;
+      rd_out = 0;
+      wr_out = 0;
       posted_b = 0;
     end else begin
       // Handshake stability on the unit's outputs
@@ -659,7 +662,14 @@ module tb_tl_cpl;
         end
         if (t != null) begin
           if (!ax_match(aw, t, 1)) fail($sformatf("AW fields of transaction %0d differ", t.idx));
-          if ($test$plusargs("trace")) $display("%0d AW txn %0d posted %0d lat %0d", cycle, t.idx, t.posted, longint'(cycle) - t.offer_cycle);
+          if ($test$plusargs("trace"))
+            $display(
+                "%0d AW txn %0d posted %0d lat %0d",
+                cycle,
+                t.idx,
+                t.posted,
+                longint'(cycle) - t.offer_cycle
+            );
           if (t.posted) note_ax_latency(t);
           ref_apply(t);
           aw_list.push_back(t);
@@ -677,7 +687,16 @@ module tb_tl_cpl;
           fail("AR without a matching request");
         end else begin
           t = npr_issue.pop_front();
-          if ($test$plusargs("trace")) $display("%0d AR txn %0d tag %0d id %0d len %0d lat %0d", cycle, t.idx, t.tag, t.id, t.len, longint'(cycle) - t.offer_cycle);
+          if ($test$plusargs("trace"))
+            $display(
+                "%0d AR txn %0d tag %0d id %0d len %0d lat %0d",
+                cycle,
+                t.idx,
+                t.tag,
+                t.id,
+                t.len,
+                longint'(cycle) - t.offer_cycle
+            );
           check_np_issue(t);
           if (!ax_match(ar, t, 0)) fail($sformatf("AR fields of transaction %0d differ", t.idx));
           rd_list.push_back('{t: t, beat: 0, due: cycle + 2 + $urandom_range(r_lat_max)});
@@ -696,19 +715,21 @@ module tb_tl_cpl;
         longint lo;
         logic [63:0] allowed;
         wb = w_buf.pop_front();
-        t  = aw_list[0];
+        t = aw_list[0];
         ba = beat_addr(t, aw_wbeat);
         base = ba & ~((64'd1 << t.size) - 1);
         lo = ba & 63;
         allowed = '0;
         for (int l = 0; l < 64; l++) begin
-          if (l >= int'(base & 63) && l < int'(base & 63) + (1 << t.size) && l >= int'(lo)) allowed[l] = 1;
+          if (l >= int'(base & 63) && l < int'(base & 63) + (1 << t.size) && l >= int'(lo))
+            allowed[l] = 1;
         end
-        if ((wb.strb & ~allowed) != '0) fail($sformatf("WSTRB outside the lanes of beat %0d", aw_wbeat));
+        if ((wb.strb & ~allowed) != '0)
+          fail($sformatf("WSTRB outside the lanes of beat %0d", aw_wbeat));
         if (wb.last != (aw_wbeat == t.len)) fail("WLAST wrong");
         if (page_resp(t.addr) == RESP_OKAY) begin
           for (int l = 0; l < 64; l++) begin
-            if (wb.strb[l]) mem[(ba & ~64'd63) + l] = wb.data[l*8+:8];
+            if (wb.strb[l]) mem[(ba&~64'd63)+l] = wb.data[l*8+:8];
           end
         end
         aw_wbeat++;
@@ -748,7 +769,10 @@ module tb_tl_cpl;
         k = -1;
         foreach (rd_list[i]) if (k < 0 && rd_list[i].t == r_log[r_log.size()-1]) k = i;
         t = rd_list[k].t;
-        if ($test$plusargs("trace")) $display("%0d R txn %0d tag %0d id %0d beat %0d", cycle, t.idx, t.tag, t.id, rd_list[k].beat);
+        if ($test$plusargs("trace"))
+          $display(
+              "%0d R txn %0d tag %0d id %0d beat %0d", cycle, t.idx, t.tag, t.id, rd_list[k].beat
+          );
         t.got[rd_list[k].beat] = 1;
         t.r_cycle[rd_list[k].beat] = cycle;
         t.r_order[rd_list[k].beat] = r_log.size() - 1;
@@ -761,7 +785,7 @@ module tb_tl_cpl;
       end
       if (!r_valid || r_ready) begin
         int pick;
-        int cands [$];
+        int cands[$];
         r_valid <= 1'b0;
         pick = -1;
         cands.delete();
@@ -773,10 +797,12 @@ module tb_tl_cpl;
           if (!older && longint'(cycle) >= rd_list[i].due) cands.push_back(i);
         end
         foreach (cands[i]) begin
-          if (rd_list[cands[i]].t.id == last_rid && rd_list[cands[i]].beat > 0
-              && $urandom_range(99) >= pct_r_switch) pick = cands[i];
+          if (rd_list[cands[i]].t.id == last_rid && rd_list[cands[i]].beat > 0 && $urandom_range(
+                  99
+              ) >= pct_r_switch)
+            pick = cands[i];
         end
-        if (pick < 0 && cands.size() > 0) pick = cands[$urandom_range(cands.size() - 1)];
+        if (pick < 0 && cands.size() > 0) pick = cands[$urandom_range(cands.size()-1)];
         if (pick >= 0 && $urandom_range(99) >= pct_gap / 2) begin
           axi_r_t rb;
           longint ba;
@@ -786,10 +812,10 @@ module tb_tl_cpl;
           base = ba & ~((64'd1 << t.size) - 1);
           for (int l = 0; l < 16; l++) rb.data[l*32+:32] = $urandom;
           for (int i = 0; i < (1 << t.size); i++) begin
-            rb.data[(int'(base & 63)+i)*8+:8] = mem_rd(base + i);
+            rb.data[(int'(base&63)+i)*8+:8]   = mem_rd(base + i);
             t.exp_data[rd_list[pick].beat][i] = mem_rd(base + i);
           end
-          rb.id   = 16'(t.id);
+          rb.id = 16'(t.id);
           rb.resp = 2'(page_resp(ba));
           rb.last = rd_list[pick].beat == t.len;
           t.exp_resp[rd_list[pick].beat] = page_resp(ba);
@@ -821,7 +847,8 @@ module tb_tl_cpl;
   function automatic txn_c oldest_read(input int id);
     foreach (all_txn[i]) begin
       if (all_txn[i].is_read && !all_txn[i].done && !all_txn[i].stale && all_txn[i].id == id
-          && all_txn[i].offer_cycle != 0) return all_txn[i];
+          && all_txn[i].offer_cycle != 0)
+        return all_txn[i];
     end
     return null;
   endfunction
@@ -833,7 +860,17 @@ module tb_tl_cpl;
     int       nb;
     int       first;
     h = cpl_hdr_t'(slots[0]);
-    if ($test$plusargs("trace")) $display("%0d CPL type %0d tag %0d id %0d beat %0d nbeats %0d last %0d", cycle, h.common.mtype, h.common.tag, h.common.id, h.common.beat, h.common.nbeats, h.common.last);
+    if ($test$plusargs("trace"))
+      $display(
+          "%0d CPL type %0d tag %0d id %0d beat %0d nbeats %0d last %0d",
+          cycle,
+          h.common.mtype,
+          h.common.tag,
+          h.common.id,
+          h.common.beat,
+          h.common.nbeats,
+          h.common.last
+      );
     if (int'(h.common.len) + 1 != slots.size()) fail("completion LEN differs from its slots");
     if (h.common.tag >= 64 || tag_owner[h.common.tag] == null) begin
       fail($sformatf("completion for tag %0d, which is not outstanding", h.common.tag));
@@ -857,11 +894,13 @@ module tb_tl_cpl;
       fail($sformatf("completion type %0d for transaction %0d", h.common.mtype, t.idx));
       return;
     end
-    if (oldest_read(t.id) != t) fail($sformatf("read %0d completed before an older one of its ID", t.idx));
+    if (oldest_read(t.id) != t)
+      fail($sformatf("read %0d completed before an older one of its ID", t.idx));
     spb   = slots_per_beat(t.size);
     nb    = int'(h.common.nbeats);
     first = int'(h.common.beat);
-    if (first != t.next_cpl) fail($sformatf("read %0d chunk starts at beat %0d, not %0d", t.idx, first, t.next_cpl));
+    if (first != t.next_cpl)
+      fail($sformatf("read %0d chunk starts at beat %0d, not %0d", t.idx, first, t.next_cpl));
     if (nb < 1 || nb * spb > 8 || first + nb - 1 > t.len) begin
       fail($sformatf("read %0d chunk of %0d beats", t.idx, nb));
       return;
@@ -872,8 +911,17 @@ module tb_tl_cpl;
       int n;
       n = first + j;
       if (!t.got[n]) begin
-        fail($sformatf("read %0d beat %0d completed before its R beat (chunk %0d+%0d, len %0d, size %0d, burst %0d, id %0d)",
-                       t.idx, n, first, nb, t.len, t.size, t.burst, t.id));
+        fail($sformatf(
+             "read %0d beat %0d completed before its R beat (chunk %0d+%0d, len %0d, size %0d, burst %0d, id %0d)",
+             t.idx,
+             n,
+             first,
+             nb,
+             t.len,
+             t.size,
+             t.burst,
+             t.id
+             ));
       end
       if (h.resp[2*j+:2] != 2'(t.exp_resp[n])) fail($sformatf("read %0d beat %0d resp", t.idx, n));
       for (int i = 0; i < spb * 16; i++) begin
@@ -918,7 +966,8 @@ module tb_tl_cpl;
       sop_new  = 1;
       msg_slots.delete();
     end else begin
-      if (cpl_wait && (!cpl_valid || cpl_beat != cpl_hold)) fail("completion beat changed before ready");
+      if (cpl_wait && (!cpl_valid || cpl_beat != cpl_hold))
+        fail("completion beat changed before ready");
       cpl_wait = cpl_valid && !cpl_ready;
       cpl_hold = cpl_beat;
 
@@ -935,7 +984,8 @@ module tb_tl_cpl;
       end
 
       if (cpl_valid && cpl_ready) begin
-        if (cpl_beat.sop == in_msg) fail("completion beat without its start, or start inside a message");
+        if (cpl_beat.sop == in_msg)
+          fail("completion beat without its start, or start inside a message");
         if (cpl_beat.count == 0 || cpl_beat.count > 4) fail("completion beat count");
         for (int s = 0; s < int'(cpl_beat.count); s++) msg_slots.push_back(cpl_beat.slots[s]);
         in_msg = !cpl_beat.eop;
@@ -994,7 +1044,7 @@ module tb_tl_cpl;
     repeat (4) @(posedge clk);
     if (!idle) fail("idle_o low after the drain");
     after_end = 0;
-    np_stop = 0;
+    np_stop   = 0;
     np_order.delete();
   endtask
 
@@ -1011,7 +1061,8 @@ module tb_tl_cpl;
   // ===========================================================================
   function automatic bit all_done();
     if (generated < n_txn || p_pend.size() > 0 || np_pend.size() > 0 || p_cur != null
-        || np_cur != null) return 0;
+        || np_cur != null)
+      return 0;
     foreach (all_txn[i]) begin
       if (all_txn[i].stale) continue;
       if (all_txn[i].posted && !all_txn[i].bdone) return 0;
@@ -1155,11 +1206,13 @@ module tb_tl_cpl;
     repeat (20) @(posedge clk);
 
     // Final checks
-    foreach (ref_mem[a]) if (mem_rd(a) != ref_mem[a]) begin
+    foreach (ref_mem[a])
+    if (mem_rd(a) != ref_mem[a]) begin
       fail($sformatf("memory at %0h is %02x, want %02x", a, mem_rd(a), ref_mem[a]));
       break;
     end
-    foreach (mem[a]) if (ref_rd(a) != mem[a]) begin
+    foreach (mem[a])
+    if (ref_rd(a) != mem[a]) begin
       fail($sformatf("memory at %0h is %02x, want %02x", a, mem[a], ref_rd(a)));
       break;
     end
@@ -1175,11 +1228,14 @@ module tb_tl_cpl;
                lat_ax_max);
       $display("MEASURE %s offer in the first cycle after reset to AWVALID or ARVALID: %0d cycles",
                test_name, lat_ax_reset);
-      $display("MEASURE %s last R beat of a first chunk to its completion valid: %0d cycles (target 2)",
-               test_name, lat_cpl_max);
-      $display("MEASURE %s last R beat of any chunk to its completion valid, queueing included: %0d cycles",
-               test_name, lat_cpl_all);
-      if (lat_ax_max > 2 || lat_cpl_max > 2 || lat_ax_max == 0 || lat_cpl_max == 0) fail("latency target missed");
+      $display(
+          "MEASURE %s last R beat of a first chunk to its completion valid: %0d cycles (target 2)",
+          test_name, lat_cpl_max);
+      $display(
+          "MEASURE %s last R beat of any chunk to its completion valid, queueing included: %0d cycles",
+          test_name, lat_cpl_all);
+      if (lat_ax_max > 2 || lat_cpl_max > 2 || lat_ax_max == 0 || lat_cpl_max == 0)
+        fail("latency target missed");
     end
     begin
       int stale_count;
