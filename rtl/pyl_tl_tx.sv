@@ -47,40 +47,40 @@ module pyl_tl_tx
   `include "pyl_assert.svh"
 
   localparam int unsigned CLASSES = 3;
-  localparam int unsigned LEN_W   = $clog2(MSG_MAX + 1);
-  localparam int unsigned ADV_W   = $clog2(BEAT_SLOTS + 1);
+  localparam int unsigned LEN_W = $clog2(MSG_MAX + 1);
+  localparam int unsigned ADV_W = $clog2(BEAT_SLOTS + 1);
 
   // ===========================================================================
   // Nets
   // ===========================================================================
-  logic      [CLASSES-1:0]                 queue_valid;
-  logic      [CLASSES-1:0]                 queue_ready;
-  msg_beat_t [CLASSES-1:0]                 queue_beat;
-  slot_t     [CLASSES-1:0][BEAT_SLOTS-1:0] window;
-  logic      [CLASSES-1:0]                 head_valid;
-  logic      [CLASSES-1:0][     LEN_W-1:0] head_len;
-  logic      [CLASSES-1:0]                 hold;
-  logic      [CLASSES-1:0]                 start;
-  logic      [CLASSES-1:0][     ADV_W-1:0] advance;
-  logic      [CLASSES-1:0]                 pushed;
-  logic      [CLASSES-1:0]                 dropped;
-  logic      [CLASSES-1:0]                 pending;
-  logic      [CLASSES-1:0]                 queue_busy;
-  logic      [STAMP_W-1:0]                 stamp;
-  logic      [STAMP_W-1:0]                 p_stamp;
-  logic      [STAMP_W-1:0]                 released;
+  logic        [CLASSES-1:0]                 queue_valid;
+  logic        [CLASSES-1:0]                 queue_ready;
+  msg_beat_t   [CLASSES-1:0]                 queue_beat;
+  slot_t       [CLASSES-1:0][BEAT_SLOTS-1:0] window;
+  logic        [CLASSES-1:0]                 head_valid;
+  logic        [CLASSES-1:0][     LEN_W-1:0] head_len;
+  logic        [CLASSES-1:0]                 hold;
+  logic        [CLASSES-1:0]                 start;
+  logic        [CLASSES-1:0][     ADV_W-1:0] advance;
+  logic        [CLASSES-1:0]                 pushed;
+  logic        [CLASSES-1:0]                 dropped;
+  logic        [CLASSES-1:0]                 pending;
+  logic        [CLASSES-1:0]                 queue_busy;
+  logic        [STAMP_W-1:0]                 stamp;
+  logic        [STAMP_W-1:0]                 p_stamp;
+  logic        [STAMP_W-1:0]                 released;
 
-  credit_cap_t      avail;
-  logic             consume_p;
-  logic             consume_np;
-  logic [LEN_W-1:0] consume_data;
-  logic             ctrl_valid;
-  logic             ctrl_init;
-  slot_t            ctrl_slot;
-  logic             ctrl_taken;
-  logic             init_accepted;
-  logic             credit_busy;
-  logic             format_busy;
+  credit_cap_t                               avail;
+  logic                                      consume_p;
+  logic                                      consume_np;
+  logic        [  LEN_W-1:0]                 consume_data;
+  logic                                      ctrl_valid;
+  logic                                      ctrl_init;
+  slot_t                                     ctrl_slot;
+  logic                                      ctrl_taken;
+  logic                                      init_accepted;
+  logic                                      credit_busy;
+  logic                                      format_busy;
 
   assign queue_valid[CLASS_P]   = p_valid_i;
   assign queue_valid[CLASS_NP]  = np_valid_i;
@@ -111,24 +111,24 @@ module pyl_tl_tx
         .DROP_DATA (DROP_DATA[cls]),
         .DATA_TYPE (DATA_TYPE[cls])
     ) u_queue (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .valid_i       (queue_valid[cls]),
-        .ready_o       (queue_ready[cls]),
-        .beat_i        (queue_beat[cls]),
-        .stamp_i       (cls == CLASS_P ? p_stamp : stamp),
-        .pushed_o      (pushed[cls]),
-        .released_i    (released),
-        .session_end_i (session_end_i),
-        .window_o      (window[cls]),
-        .head_valid_o  (head_valid[cls]),
-        .head_len_o    (head_len[cls]),
-        .hold_i        (hold[cls]),
-        .start_i       (start[cls]),
-        .advance_i     (advance[cls]),
-        .dropped_o     (dropped[cls]),
-        .pending_o     (pending[cls]),
-        .busy_o        (queue_busy[cls])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .valid_i      (queue_valid[cls]),
+        .ready_o      (queue_ready[cls]),
+        .beat_i       (queue_beat[cls]),
+        .stamp_i      (cls == CLASS_P ? p_stamp : stamp),
+        .pushed_o     (pushed[cls]),
+        .released_i   (released),
+        .session_end_i(session_end_i),
+        .window_o     (window[cls]),
+        .head_valid_o (head_valid[cls]),
+        .head_len_o   (head_len[cls]),
+        .hold_i       (hold[cls]),
+        .start_i      (start[cls]),
+        .advance_i    (advance[cls]),
+        .dropped_o    (dropped[cls]),
+        .pending_o    (pending[cls]),
+        .busy_o       (queue_busy[cls])
     );
   end
 

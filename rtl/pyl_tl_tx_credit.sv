@@ -25,10 +25,10 @@ module pyl_tl_tx_credit
     input credit_cnt_t own_freed_i,
 
     // Credit taken by a message start
-    input logic             consume_p_i,
-    input logic             consume_np_i,
-    input logic [LEN_W-1:0] consume_data_i,
-    output credit_cap_t     avail_o,
+    input  logic                    consume_p_i,
+    input  logic                    consume_np_i,
+    input  logic        [LEN_W-1:0] consume_data_i,
+    output credit_cap_t             avail_o,
 
     // Control message offered to the formatter
     output logic  ctrl_valid_o,
@@ -48,9 +48,9 @@ module pyl_tl_tx_credit
 
   localparam int unsigned AGE_W = $clog2(CREDIT_BOUND + 1);
 
-  localparam logic [CREDIT_W-1:0] QUARTER_P_HDR   = CREDIT_W'(RX_P_HDR / 4);
-  localparam logic [CREDIT_W-1:0] QUARTER_P_DATA  = CREDIT_W'(RX_P_DATA / 4);
-  localparam logic [CREDIT_W-1:0] QUARTER_NP_HDR  = CREDIT_W'(RX_NP_HDR / 4);
+  localparam logic [CREDIT_W-1:0] QUARTER_P_HDR = CREDIT_W'(RX_P_HDR / 4);
+  localparam logic [CREDIT_W-1:0] QUARTER_P_DATA = CREDIT_W'(RX_P_DATA / 4);
+  localparam logic [CREDIT_W-1:0] QUARTER_NP_HDR = CREDIT_W'(RX_NP_HDR / 4);
   localparam logic [CREDIT_W-1:0] QUARTER_NP_DATA = CREDIT_W'(RX_NP_DATA / 4);
 
   // ===========================================================================
@@ -115,8 +115,8 @@ module pyl_tl_tx_credit
   // P messages whose header credit has not come back, with this cycle's return
   logic [CAP_HDR_W-1:0] p_hdr_returned;
   assign p_hdr_returned = (peer_valid_q && peer_freed_valid_i) ? CAP_HDR_W'(freed_delta.p_hdr) : '0;
-  assign p_outstanding  = cap_q.p_hdr - avail_q.p_hdr - p_hdr_returned;
-  assign p_lost_d       = session_end_i && peer_valid_q && p_outstanding != '0;
+  assign p_outstanding = cap_q.p_hdr - avail_q.p_hdr - p_hdr_returned;
+  assign p_lost_d = session_end_i && peer_valid_q && p_outstanding != '0;
   assign p_lost_count_d = p_lost_d ? COUNT_W'(p_outstanding) : '0;
 
   // ===========================================================================
@@ -198,13 +198,13 @@ module pyl_tl_tx_credit
   credit_hdr_t credit_hdr;
 
   always_comb begin
-    init_hdr         = '0;
-    init_hdr.mtype   = MSG_INIT;
-    init_hdr.reply   = init_reply_q;
-    init_hdr.p_hdr   = CAP_HDR_W'(RX_P_HDR);
-    init_hdr.p_data  = CAP_DATA_W'(RX_P_DATA);
-    init_hdr.np_hdr  = CAP_HDR_W'(RX_NP_HDR);
-    init_hdr.np_data = CAP_DATA_W'(RX_NP_DATA);
+    init_hdr           = '0;
+    init_hdr.mtype     = MSG_INIT;
+    init_hdr.reply     = init_reply_q;
+    init_hdr.p_hdr     = CAP_HDR_W'(RX_P_HDR);
+    init_hdr.p_data    = CAP_DATA_W'(RX_P_DATA);
+    init_hdr.np_hdr    = CAP_HDR_W'(RX_NP_HDR);
+    init_hdr.np_data   = CAP_DATA_W'(RX_NP_DATA);
 
     credit_hdr         = '0;
     credit_hdr.mtype   = MSG_CREDIT;
@@ -256,9 +256,9 @@ module pyl_tl_tx_credit
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign avail_o        = avail_q;
-  assign init_sent_o    = init_sent_q;
-  assign p_lost_o       = p_lost_q;
+  assign avail_o = avail_q;
+  assign init_sent_o = init_sent_q;
+  assign p_lost_o = p_lost_q;
   assign p_lost_count_o = p_lost_count_q;
 
   assign busy_o = init_pending_d || init_accepted_i || p_lost_d
@@ -267,13 +267,15 @@ module pyl_tl_tx_credit
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `PYL_ASSERT(a_no_overdraw_p, consume_p_i |->
-              (avail_q.p_hdr != '0 && avail_q.p_data >= CAP_DATA_W'(consume_data_i)))
-  `PYL_ASSERT(a_no_overdraw_np, consume_np_i |->
-              (avail_q.np_hdr != '0 && avail_q.np_data >= CAP_DATA_W'(consume_data_i)))
-  `PYL_ASSERT(a_avail_within_cap, peer_valid_q |->
-              (avail_q.p_hdr <= cap_q.p_hdr && avail_q.p_data <= cap_q.p_data
-               && avail_q.np_hdr <= cap_q.np_hdr && avail_q.np_data <= cap_q.np_data))
+  `PYL_ASSERT(
+      a_no_overdraw_p,
+      consume_p_i |-> (avail_q.p_hdr != '0 && avail_q.p_data >= CAP_DATA_W'(consume_data_i)))
+  `PYL_ASSERT(
+      a_no_overdraw_np,
+      consume_np_i |-> (avail_q.np_hdr != '0 && avail_q.np_data >= CAP_DATA_W'(consume_data_i)))
+  `PYL_ASSERT(
+      a_avail_within_cap,
+      peer_valid_q |-> (avail_q.p_hdr <= cap_q.p_hdr && avail_q.p_data <= cap_q.p_data && avail_q.np_hdr <= cap_q.np_hdr && avail_q.np_data <= cap_q.np_data))
   `PYL_ASSERT(a_consume_in_session, (consume_p_i || consume_np_i) |-> peer_valid_q)
   `PYL_ASSERT(a_taken_offered, ctrl_taken_i |-> ctrl_valid_o)
   `PYL_ASSERT(a_update_has_news, (ctrl_taken_i && !ctrl_init_o) |-> own_q != reported_q)

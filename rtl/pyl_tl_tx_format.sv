@@ -31,10 +31,10 @@ module pyl_tl_tx_format
     input logic session_end_i,
 
     // Credit
-    input  credit_cap_t      avail_i,
-    output logic             consume_p_o,
-    output logic             consume_np_o,
-    output logic [LEN_W-1:0] consume_data_o,
+    input  credit_cap_t             avail_i,
+    output logic                    consume_p_o,
+    output logic                    consume_np_o,
+    output logic        [LEN_W-1:0] consume_data_o,
 
     // Control messages
     input  logic  ctrl_valid_i,
@@ -157,7 +157,7 @@ module pyl_tl_tx_format
   always_comb begin
     for (int slot = 0; slot < BEAT_SLOTS; slot++) begin
       logic [ADV_W-1:0] lane;
-      logic [1:0]       shifted;
+      logic [      1:0] shifted;
       lane              = ADV_W'(slot);
       shifted           = 2'(slot) - 2'(take);
       out_slots_d[slot] = '0;
@@ -200,8 +200,8 @@ module pyl_tl_tx_format
 
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_queue_ctrl
     assign out_class_d[cls] = grant_valid && grant == CLASS_W'(cls);
-    assign start_o[cls]     = out_class_d[cls];
-    assign hold_o[cls]      = remaining_q != '0 && current_q == CLASS_W'(cls);
+    assign start_o[cls] = out_class_d[cls];
+    assign hold_o[cls] = remaining_q != '0 && current_q == CLASS_W'(cls);
     assign advance_o[cls]   = !load ? '0
         : ((current_q == CLASS_W'(cls)) ? take : '0) + (out_class_d[cls] ? placed : '0);
   end
@@ -214,10 +214,10 @@ module pyl_tl_tx_format
   assign consume_data_o = data_need[grant];
   assign ctrl_taken_o   = ctrl_go;
 
-  assign p_released_d = p_released_q + STAMP_W'(start_o[CLASS_P] || p_dropped_i);
-  assign stamp_o      = p_queued_q + STAMP_W'(p_pushed_i);
-  assign p_stamp_o    = p_queued_q;
-  assign released_o   = p_released_q;
+  assign p_released_d   = p_released_q + STAMP_W'(start_o[CLASS_P] || p_dropped_i);
+  assign stamp_o        = p_queued_q + STAMP_W'(p_pushed_i);
+  assign p_stamp_o      = p_queued_q;
+  assign released_o     = p_released_q;
 
   // ===========================================================================
   // Registers
@@ -277,20 +277,21 @@ module pyl_tl_tx_format
   assign tx_axis_tlast_o  = out_last_q;
   assign tx_axis_tvalid_o = out_valid_q;
 
-  assign init_accepted_o = accepted && out_init_q;
-  assign p_sent_o        = sent_p_q;
-  assign np_sent_o       = sent_np_q;
-  assign cpl_sent_o      = sent_cpl_q;
+  assign init_accepted_o  = accepted && out_init_q;
+  assign p_sent_o         = sent_p_q;
+  assign np_sent_o        = sent_np_q;
+  assign cpl_sent_o       = sent_cpl_q;
 
-  assign busy_o = out_valid_d || remaining_d != '0 || accepted;
+  assign busy_o           = out_valid_d || remaining_d != '0 || accepted;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `PYL_ASSERT_HANDSHAKE(a_tx_axis, tx_axis_tvalid_o, tx_axis_tready_i,
-                        {tx_axis_tdata_o, tx_axis_tkeep_o, tx_axis_tuser_o, tx_axis_tlast_o})
-  `PYL_ASSERT(a_keep_prefix, tx_axis_tvalid_o |->
-              (out_keep_q != '0 && ((out_keep_q + BEAT_SLOTS'(1)) & out_keep_q) == '0))
+  `PYL_ASSERT_HANDSHAKE(a_tx_axis, tx_axis_tvalid_o, tx_axis_tready_i, {
+                        tx_axis_tdata_o, tx_axis_tkeep_o, tx_axis_tuser_o, tx_axis_tlast_o})
+  `PYL_ASSERT(
+      a_keep_prefix,
+      tx_axis_tvalid_o |-> (out_keep_q != '0 && ((out_keep_q + BEAT_SLOTS'(1)) & out_keep_q) == '0))
   `PYL_ASSERT(a_start_kept, tx_axis_tvalid_o |-> (out_start_q & ~out_keep_q) == '0)
   `PYL_ASSERT(a_one_start, $onehot0(out_start_q))
   `PYL_ASSERT(a_grant_eligible, grant_valid |-> eligible[grant])

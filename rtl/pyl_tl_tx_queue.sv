@@ -5,23 +5,23 @@
 module pyl_tl_tx_queue
   import pyl_tl_pkg::*;
 #(
-    parameter int unsigned HDR_DEPTH  = 16,
-    parameter int unsigned DATA_DEPTH = 128,
-    parameter bit          DROP_ALL   = 1'b0,
-    parameter bit          DROP_DATA  = 1'b0,
-    parameter logic [3:0]  DATA_TYPE  = 4'h0,
-    localparam int unsigned LEN_W     = $clog2(MSG_MAX + 1),
-    localparam int unsigned ADV_W     = $clog2(BEAT_SLOTS + 1)
+    parameter  int unsigned       HDR_DEPTH  = 16,
+    parameter  int unsigned       DATA_DEPTH = 128,
+    parameter  bit                DROP_ALL   = 1'b0,
+    parameter  bit                DROP_DATA  = 1'b0,
+    parameter  logic        [3:0] DATA_TYPE  = 4'h0,
+    localparam int unsigned       LEN_W      = $clog2(MSG_MAX + 1),
+    localparam int unsigned       ADV_W      = $clog2(BEAT_SLOTS + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Write side
-    input  logic               valid_i,
-    output logic               ready_o,
-    input  msg_beat_t          beat_i,
-    input  logic [STAMP_W-1:0] stamp_i,
-    output logic               pushed_o,
+    input  logic                    valid_i,
+    output logic                    ready_o,
+    input  msg_beat_t               beat_i,
+    input  logic      [STAMP_W-1:0] stamp_i,
+    output logic                    pushed_o,
 
     // P messages started or dropped, for the stamps
     input logic [STAMP_W-1:0] released_i,
@@ -31,10 +31,10 @@ module pyl_tl_tx_queue
     // Read side
     output slot_t [BEAT_SLOTS-1:0] window_o,
     output logic                   head_valid_o,
-    output logic [LEN_W-1:0]       head_len_o,
+    output logic  [     LEN_W-1:0] head_len_o,
     input  logic                   hold_i,
     input  logic                   start_i,
-    input  logic [    ADV_W-1:0]   advance_i,
+    input  logic  [     ADV_W-1:0] advance_i,
     output logic                   dropped_o,
 
     output logic pending_o,
@@ -43,12 +43,12 @@ module pyl_tl_tx_queue
 
   `include "pyl_assert.svh"
 
-  localparam int unsigned BANKS     = BEAT_SLOTS;
-  localparam int unsigned BANK_W    = $clog2(BANKS);
-  localparam int unsigned ROWS      = DATA_DEPTH / BANKS;
-  localparam int unsigned ROW_W     = $clog2(ROWS);
-  localparam int unsigned IDX_W     = $clog2(DATA_DEPTH);
-  localparam int unsigned PTR_W     = IDX_W + 1;
+  localparam int unsigned BANKS = BEAT_SLOTS;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned ROWS = DATA_DEPTH / BANKS;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned IDX_W = $clog2(DATA_DEPTH);
+  localparam int unsigned PTR_W = IDX_W + 1;
   localparam int unsigned HDR_IDX_W = $clog2(HDR_DEPTH);
   localparam int unsigned HDR_CNT_W = HDR_IDX_W + 1;
   localparam int unsigned MSG_CNT_W = HDR_CNT_W + 1;
@@ -130,19 +130,19 @@ module pyl_tl_tx_queue
   // Slot n sits in bank n mod 4, so the four slots of a beat and the four of
   // a read window each fall in different banks. A write to the row being read
   // in the same cycle is forwarded, because the bank returns the old row.
-  logic  [BANKS-1:0]             bank_we;
-  logic  [BANKS-1:0][ ROW_W-1:0] bank_waddr;
-  slot_t [BANKS-1:0]             bank_wdata;
-  logic  [BANKS-1:0][ ROW_W-1:0] bank_raddr;
-  slot_t [BANKS-1:0]             bank_rdata;
-  logic  [BANKS-1:0]             forward_d;
-  logic  [BANKS-1:0]             forward_q;
-  slot_t [BANKS-1:0]             forward_data_q;
-  slot_t [BANKS-1:0]             bank_out;
+  logic  [BANKS-1:0]            bank_we;
+  logic  [BANKS-1:0][ROW_W-1:0] bank_waddr;
+  slot_t [BANKS-1:0]            bank_wdata;
+  logic  [BANKS-1:0][ROW_W-1:0] bank_raddr;
+  slot_t [BANKS-1:0]            bank_rdata;
+  logic  [BANKS-1:0]            forward_d;
+  logic  [BANKS-1:0]            forward_q;
+  slot_t [BANKS-1:0]            forward_data_q;
+  slot_t [BANKS-1:0]            bank_out;
 
   // Banks below the pointer's own bank hold the slots of the next row
-  logic [BANKS-1:0] write_wrap;
-  logic [BANKS-1:0] read_wrap;
+  logic  [BANKS-1:0]            write_wrap;
+  logic  [BANKS-1:0]            read_wrap;
 
   assign write_wrap = (BANKS'(1) << wr_ptr_q[BANK_W-1:0]) - BANKS'(1);
   assign read_wrap  = (BANKS'(1) << rd_ptr_d[BANK_W-1:0]) - BANKS'(1);
@@ -246,7 +246,7 @@ module pyl_tl_tx_queue
 
   // Room for a whole beat and a header entry after this cycle
   logic [PTR_W-1:0] used_d;
-  assign used_d  = wr_ptr_d - rd_ptr_d;
+  assign used_d = wr_ptr_d - rd_ptr_d;
   assign ready_d = (used_d <= PTR_W'(DATA_DEPTH - BEAT_SLOTS)) && (hdr_count_d < HDR_CNT_W'(HDR_DEPTH));
 
   // ===========================================================================
@@ -289,14 +289,14 @@ module pyl_tl_tx_queue
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign ready_o        = ready_q;
-  assign pushed_o       = push;
-  assign head_valid_o   = visible && drop_count_q == '0 && !drop_data_q && stamp_met;
-  assign head_len_o     = head.len;
-  assign dropped_o      = drop;
+  assign ready_o      = ready_q;
+  assign pushed_o     = push;
+  assign head_valid_o = visible && drop_count_q == '0 && !drop_data_q && stamp_met;
+  assign head_len_o   = head.len;
+  assign dropped_o    = drop;
 
-  assign pending_o = hdr_count_d != '0;
-  assign busy_o    = hdr_count_d != '0 && (drop_count_d != '0 || drop_data_d);
+  assign pending_o    = hdr_count_d != '0;
+  assign busy_o       = hdr_count_d != '0 && (drop_count_d != '0 || drop_data_d);
 
   // ===========================================================================
   // Assertions
@@ -306,7 +306,8 @@ module pyl_tl_tx_queue
 
   `PYL_ASSERT_HANDSHAKE(a_in, valid_i, ready_o, beat_i)
   `PYL_ASSERT(a_sop_order, accept |-> (beat_i.sop == !open_q))
-  `PYL_ASSERT(a_count_range, accept |-> (beat_i.count != '0 && beat_i.count <= SLOT_CNT_W'(BEAT_SLOTS)))
+  `PYL_ASSERT(a_count_range,
+              accept |-> (beat_i.count != '0 && beat_i.count <= SLOT_CNT_W'(BEAT_SLOTS)))
   `PYL_ASSERT(a_len_field, push |-> (push_len == LEN_W'(len_field) + LEN_W'(1)))
   `PYL_ASSERT(a_len_max, accept |-> push_len <= LEN_W'(MSG_MAX))
   `PYL_ASSERT(a_start_head, start_i |-> head_valid_o)

@@ -15,20 +15,20 @@ module tb_tl_tx;
   // Message record
   // ===========================================================================
   class msg_c;
-    int          id;
-    int          cls;
-    int          txn;
-    int          len;
-    logic  [3:0] mtype;
-    bit          last;
-    bit          relaxed;
-    slot_t       slots    [$];
-    int          counts   [$];
-    longint      sop_cycle;
-    longint      eop_cycle;
-    int          stamp;
-    int          state;
-    bit          drop;
+    int           id;
+    int           cls;
+    int           txn;
+    int           len;
+    logic   [3:0] mtype;
+    bit           last;
+    bit           relaxed;
+    slot_t        slots     [$];
+    int           counts    [$];
+    longint       sop_cycle;
+    longint       eop_cycle;
+    int           stamp;
+    int           state;
+    bit           drop;
   endclass
 
   // ===========================================================================
@@ -52,30 +52,30 @@ module tb_tl_tx;
   // ===========================================================================
   // Unit under test, on a clock gated as at the top level
   // ===========================================================================
-  logic        [CLASSES-1:0] q_valid;
-  logic        [CLASSES-1:0] q_ready;
-  msg_beat_t                 q_beat    [CLASSES];
-  logic                      session_up;
-  logic                      session_end;
-  logic                      init_send;
-  logic                      init_reply;
-  logic                      init_sent;
-  logic                      peer_cap_valid;
-  credit_cap_t               peer_cap;
-  logic                      peer_freed_valid;
-  credit_cnt_t               peer_freed;
-  logic                      own_freed_valid;
-  credit_cnt_t               own_freed;
-  logic        [DATA_W-1:0]  tdata;
-  logic        [AXIS_KEEP_W-1:0] tkeep;
+  logic        [       CLASSES-1:0] q_valid;
+  logic        [       CLASSES-1:0] q_ready;
+  msg_beat_t                        q_beat           [CLASSES];
+  logic                             session_up;
+  logic                             session_end;
+  logic                             init_send;
+  logic                             init_reply;
+  logic                             init_sent;
+  logic                             peer_cap_valid;
+  credit_cap_t                      peer_cap;
+  logic                             peer_freed_valid;
+  credit_cnt_t                      peer_freed;
+  logic                             own_freed_valid;
+  credit_cnt_t                      own_freed;
+  logic        [        DATA_W-1:0] tdata;
+  logic        [   AXIS_KEEP_W-1:0] tkeep;
   logic        [AXIS_TX_USER_W-1:0] tuser;
-  logic                      tlast;
-  logic                      tvalid;
-  logic                      tready;
-  tx_events_t                events;
-  logic                      busy;
-  logic                      unit_en;
-  logic                      unit_clk;
+  logic                             tlast;
+  logic                             tvalid;
+  logic                             tready;
+  tx_events_t                       events;
+  logic                             busy;
+  logic                             unit_en;
+  logic                             unit_clk;
 
   assign unit_en = busy | (|q_valid) | init_send | peer_cap_valid | peer_freed_valid
                  | own_freed_valid | session_end | ~rst_n;
@@ -165,69 +165,69 @@ module tb_tl_tx;
   // ===========================================================================
   // Model state
   // ===========================================================================
-  msg_c        to_push    [CLASSES][$];
-  msg_c        mlist      [CLASSES][$];
-  msg_c        drv_msg    [CLASSES];
-  int          drv_beat   [CLASSES];
-  int          drv_gap    [CLASSES];
-  int          next_id;
-  int          next_txn;
-  int          p_eops;
-  bit          txn_first_started[int];
-  bit          txn_cut    [int];
-  int          wait_count [CLASSES];
-  longint      sent_count [CLASSES];
+  msg_c                          to_push            [CLASSES] [$];
+  msg_c                          mlist              [CLASSES] [$];
+  msg_c                          drv_msg            [CLASSES];
+  int                            drv_beat           [CLASSES];
+  int                            drv_gap            [CLASSES];
+  int                            next_id;
+  int                            next_txn;
+  int                            p_eops;
+  bit                            txn_first_started  [int];
+  bit                            txn_cut            [int];
+  int                            wait_count         [CLASSES];
+  longint                        sent_count         [CLASSES];
 
   // Peer receiver, as seen by the transmitter
-  bit          peer_valid;
-  credit_cap_t cap_model;
-  credit_cnt_t freed_given;
-  credit_cnt_t freed_pending;
-  int          used_p_hdr;
-  int          used_p_data;
-  int          used_np_hdr;
-  int          used_np_data;
-  longint      free_at    [$];
-  int          free_cls   [$];
-  int          free_data  [$];
-  bit          peer_free_on;
-  int          expect_p_lost;
+  bit                            peer_valid;
+  credit_cap_t                   cap_model;
+  credit_cnt_t                   freed_given;
+  credit_cnt_t                   freed_pending;
+  int                            used_p_hdr;
+  int                            used_p_data;
+  int                            used_np_hdr;
+  int                            used_np_data;
+  longint                        free_at            [      $];
+  int                            free_cls           [      $];
+  int                            free_data          [      $];
+  bit                            peer_free_on;
+  int                            expect_p_lost;
 
   // Own freed credits and updates
-  credit_cnt_t own_model;
-  credit_cnt_t reported;
-  longint      own_hist_cycle [$];
-  credit_cnt_t own_hist_value [$];
-  longint      first_unreported;
-  longint      quarter_cycle;
-  int          credit_latency_max;
-  int          credit_count;
-  bit          own_free_on;
+  credit_cnt_t                   own_model;
+  credit_cnt_t                   reported;
+  longint                        own_hist_cycle     [      $];
+  credit_cnt_t                   own_hist_value     [      $];
+  longint                        first_unreported;
+  longint                        quarter_cycle;
+  int                            credit_latency_max;
+  int                            credit_count;
+  bit                            own_free_on;
 
   // Init
-  bit          init_pending;
-  bit          init_reply_model;
-  longint      init_req_cycle;
-  bit          expect_init_sent;
-  int          init_count;
+  bit                            init_pending;
+  bit                            init_reply_model;
+  longint                        init_req_cycle;
+  bit                            expect_init_sent;
+  int                            init_count;
 
   // Stream parser
-  int          parse_rem;
-  msg_c        parse_msg;
-  slot_t       parse_slots[$];
-  bit          held;
-  logic [DATA_W-1:0] held_data;
-  logic [AXIS_KEEP_W-1:0] held_keep;
-  logic [3:0]  held_user;
-  logic        held_last;
-  logic [CLASSES-1:0] expect_sent;
+  int                            parse_rem;
+  msg_c                          parse_msg;
+  slot_t                         parse_slots        [      $];
+  bit                            held;
+  logic        [     DATA_W-1:0] held_data;
+  logic        [AXIS_KEEP_W-1:0] held_keep;
+  logic        [            3:0] held_user;
+  logic                          held_last;
+  logic        [    CLASSES-1:0] expect_sent;
 
   // Measurements
-  longint      beats_offered;
-  longint      slots_offered;
-  int          latency_max;
-  int          latency_min;
-  int          latency_count;
+  longint                        beats_offered;
+  longint                        slots_offered;
+  int                            latency_max;
+  int                            latency_min;
+  int                            latency_count;
 
   // ===========================================================================
   // Message generation
@@ -237,21 +237,21 @@ module tb_tl_tx;
     msg_c  msg;
     slot_t header;
     int    left;
-    msg         = new();
-    msg.id      = next_id++;
-    msg.cls     = cls;
-    msg.txn     = txn;
-    msg.len     = len;
-    msg.mtype   = mtype;
-    msg.last    = last;
-    msg.relaxed = relaxed;
-    msg.state   = WAITING;
-    msg.eop_cycle = -1;
-    header      = rnd_slot();
-    header[3:0]   = 4'(len - 1);
-    header[7:4]   = mtype;
-    header[41]    = last;
-    header[43]    = relaxed;
+    msg            = new();
+    msg.id         = next_id++;
+    msg.cls        = cls;
+    msg.txn        = txn;
+    msg.len        = len;
+    msg.mtype      = mtype;
+    msg.last       = last;
+    msg.relaxed    = relaxed;
+    msg.state      = WAITING;
+    msg.eop_cycle  = -1;
+    header         = rnd_slot();
+    header[3:0]    = 4'(len - 1);
+    header[7:4]    = mtype;
+    header[41]     = last;
+    header[43]     = relaxed;
     header[127:96] = msg.id;
     msg.slots.push_back(header);
     for (int slot = 1; slot < len; slot++) msg.slots.push_back(rnd_slot());
@@ -276,9 +276,16 @@ module tb_tl_tx;
     if (cls == CLASS_P) begin
       chunks = range(1, 4);
       for (int chunk = 0; chunk < chunks; chunk++) begin
-        to_push[cls].push_back(make_msg(cls, chunk == 0 ? MSG_P_WR : MSG_P_DATA,
-                                        range(min_len < 2 ? 2 : min_len, max_len), txn,
-                                        chunk == chunks - 1, relaxed));
+        to_push[cls].push_back(make_msg(
+                               cls,
+                               chunk == 0 ? MSG_P_WR : MSG_P_DATA,
+                               range(
+                                   min_len < 2 ? 2 : min_len, max_len
+                               ),
+                               txn,
+                               chunk == chunks - 1,
+                               relaxed
+                               ));
       end
     end else if (cls == CLASS_NP) begin
       if (chance(30) && min_len <= 1) begin
@@ -286,18 +293,34 @@ module tb_tl_tx;
       end else begin
         chunks = range(1, 3);
         for (int chunk = 0; chunk < chunks; chunk++) begin
-          to_push[cls].push_back(make_msg(cls, chunk == 0 ? MSG_NP_WR : MSG_NP_DATA,
-                                          range(min_len < 2 ? 2 : min_len, max_len), txn,
-                                          chunk == chunks - 1, relaxed));
+          to_push[cls].push_back(make_msg(
+                                 cls,
+                                 chunk == 0 ? MSG_NP_WR : MSG_NP_DATA,
+                                 range(
+                                     min_len < 2 ? 2 : min_len, max_len
+                                 ),
+                                 txn,
+                                 chunk == chunks - 1,
+                                 relaxed
+                                 ));
         end
       end
     end else begin
       if (chance(30) && min_len <= 1) begin
         to_push[cls].push_back(make_msg(cls, MSG_CPL_WR, 1, txn, 1'b1, relaxed));
       end else begin
-        to_push[cls].push_back(make_msg(cls, MSG_CPL_RD,
-                                        range(min_len < 2 ? 2 : min_len, max_len > 9 ? 9 : max_len),
-                                        txn, chance(50), relaxed));
+        to_push[cls].push_back(make_msg(
+                               cls,
+                               MSG_CPL_RD,
+                               range(
+                                   min_len < 2 ? 2 : min_len, max_len > 9 ? 9 : max_len
+                               ),
+                               txn,
+                               chance(
+                                   50
+                               ),
+                               relaxed
+                               ));
       end
     end
   endtask
@@ -410,7 +433,7 @@ module tb_tl_tx;
     int   cls;
     msg_c msg;
     mtype = int'(header[7:4]);
-    cls   = mtype >> 2;
+    cls = mtype >> 2;
     parse_rem = int'(header[3:0]) + 1;
     parse_slots.delete();
     parse_msg = null;
@@ -418,17 +441,22 @@ module tb_tl_tx;
       if (header[3:0] != 0) fail("control message longer than one slot");
       return;
     end
-    if (!session_up_prev || session_end_prev) fail($sformatf("class %0d message started outside the session", cls));
-    if (init_pending && longint'(cycle) >= init_req_cycle + 3) fail("message started ahead of a requested init");
+    if (!session_up_prev || session_end_prev)
+      fail($sformatf("class %0d message started outside the session", cls));
+    if (init_pending && longint'(cycle) >= init_req_cycle + 3)
+      fail("message started ahead of a requested init");
     if (credit_pending_overdue()) fail("message started ahead of a due credit update");
     msg = model_head(cls);
     if (msg == null) begin
       fail($sformatf("class %0d message started with none queued", cls));
       return;
     end
-    if (msg.eop_cycle < 0 || msg.eop_cycle >= longint'(cycle)) fail("message started before it was whole");
-    if (cls != CLASS_P && !stamp_met(msg)) fail($sformatf("class %0d message %0d passed an earlier P message", cls, msg.id));
-    if (!has_credit(cls, msg.len)) fail($sformatf("class %0d message %0d started without credit", cls, msg.id));
+    if (msg.eop_cycle < 0 || msg.eop_cycle >= longint'(cycle))
+      fail("message started before it was whole");
+    if (cls != CLASS_P && !stamp_met(msg))
+      fail($sformatf("class %0d message %0d passed an earlier P message", cls, msg.id));
+    if (!has_credit(cls, msg.len))
+      fail($sformatf("class %0d message %0d started without credit", cls, msg.id));
     if (cls == CLASS_P) begin
       used_p_hdr++;
       used_p_data += msg.len - 1;
@@ -537,12 +565,14 @@ module tb_tl_tx;
   endfunction
 
   function automatic credit_cnt_t unreported_of(input credit_cnt_t value);
-    return '{
+    return
+    '{
         p_hdr : value.p_hdr - reported.p_hdr,
         p_data : value.p_data - reported.p_data,
         np_hdr : value.np_hdr - reported.np_hdr,
         np_data : value.np_data - reported.np_data
-    };
+    }
+    ;
   endfunction
 
   function automatic bit quarter(input credit_cnt_t value);
@@ -560,14 +590,16 @@ module tb_tl_tx;
       if (unreported_of(own_hist_value[index]) != '0 && first_unreported < 0) begin
         first_unreported = own_hist_cycle[index];
       end
-      if (quarter(own_hist_value[index]) && quarter_cycle < 0) quarter_cycle = own_hist_cycle[index];
+      if (quarter(own_hist_value[index]) && quarter_cycle < 0)
+        quarter_cycle = own_hist_cycle[index];
     end
   endfunction
 
   function automatic bit credit_pending_overdue();
     if (!session_up_prev) return 1'b0;
     if (quarter_cycle >= 0 && longint'(cycle) >= quarter_cycle + 3) return 1'b1;
-    if (first_unreported >= 0 && longint'(cycle) >= first_unreported + CREDIT_BOUND + 2) return 1'b1;
+    if (first_unreported >= 0 && longint'(cycle) >= first_unreported + CREDIT_BOUND + 2)
+      return 1'b1;
     return 1'b0;
   endfunction
 
@@ -577,8 +609,12 @@ module tb_tl_tx;
     int          found_index;
     int          latency;
     update = credit_hdr_t'(header);
-    value  = '{p_hdr: update.p_hdr, p_data: update.p_data, np_hdr: update.np_hdr,
-               np_data: update.np_data};
+    value = '{
+        p_hdr: update.p_hdr,
+        p_data: update.p_data,
+        np_hdr: update.np_hdr,
+        np_data: update.np_data
+    };
     if (!session_up_prev || session_end_prev) fail("credit update outside the session");
     if (update.reserved_0 != '0 || update.reserved_1 != '0 || update.reserved_2 != '0
         || update.reserved_3 != '0 || update.reserved_hi != '0) begin
@@ -595,13 +631,15 @@ module tb_tl_tx;
     end
     latency = int'(longint'(cycle) - first_unreported);
     if (latency > credit_latency_max) credit_latency_max = latency;
-    if (strict_credit_bound && latency > 23) fail($sformatf("credit update %0d cycles after the freeing", latency));
+    if (strict_credit_bound && latency > 23)
+      fail($sformatf("credit update %0d cycles after the freeing", latency));
 
     // The counts are those of a freeing before the update was built, and
     // everything up to that freeing is reported
     found_index = -1;
     foreach (own_hist_value[index]) begin
-      if (own_hist_value[index] == value && own_hist_cycle[index] < longint'(cycle)) found_index = index;
+      if (own_hist_value[index] == value && own_hist_cycle[index] < longint'(cycle))
+        found_index = index;
     end
     if (found_index < 0) fail("credit update counts match no freeing");
     repeat (found_index + 1) begin
@@ -618,9 +656,9 @@ module tb_tl_tx;
   // ===========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      held            = 1'b0;
-      parse_rem       = 0;
-      expect_sent     = '0;
+      held        = 1'b0;
+      parse_rem   = 0;
+      expect_sent = '0;
       session_up_prev  <= 1'b0;
       session_end_prev <= 1'b0;
     end else begin
@@ -683,8 +721,11 @@ module tb_tl_tx;
         msg_c head;
         head = model_head(cls);
         if (head != null && session_up && !session_end && session_up_prev && head.eop_cycle >= 0
-            && head.eop_cycle < longint'(cycle) && (cls == CLASS_P || stamp_met(head))
-            && has_credit(cls, head.len)) begin
+            && head.eop_cycle < longint'(cycle) && (cls == CLASS_P || stamp_met(
+                head
+            )) && has_credit(
+                cls, head.len
+            )) begin
           if (tready || !tvalid) wait_count[cls]++;
           if (wait_count[cls] > 40) begin
             fail($sformatf("class %0d eligible for 40 cycles without a start", cls));
@@ -708,9 +749,9 @@ module tb_tl_tx;
         scan_unreported();
       end
       if (peer_freed_valid) begin
-        used_p_hdr   -= int'(CREDIT_W'(peer_freed.p_hdr - freed_given.p_hdr));
-        used_p_data  -= int'(CREDIT_W'(peer_freed.p_data - freed_given.p_data));
-        used_np_hdr  -= int'(CREDIT_W'(peer_freed.np_hdr - freed_given.np_hdr));
+        used_p_hdr -= int'(CREDIT_W'(peer_freed.p_hdr - freed_given.p_hdr));
+        used_p_data -= int'(CREDIT_W'(peer_freed.p_data - freed_given.p_data));
+        used_np_hdr -= int'(CREDIT_W'(peer_freed.np_hdr - freed_given.np_hdr));
         used_np_data -= int'(CREDIT_W'(peer_freed.np_data - freed_given.np_data));
         freed_given = peer_freed;
       end
@@ -774,7 +815,8 @@ module tb_tl_tx;
         mtype = int'(tdata[slot*SLOT_W+4+:4]);
         len   = int'(tdata[slot*SLOT_W+:4]) + 1;
         if (peer_valid && (mtype >> 2 == CLASS_P || mtype >> 2 == CLASS_NP)) begin
-          free_at.push_back(longint'(cycle) + longint'(range(1, mtype >> 2 == CLASS_NP ? free_delay * np_slow : free_delay)));
+          free_at.push_back(longint'(cycle) + longint'(range(
+                            1, mtype >> 2 == CLASS_NP ? free_delay * np_slow : free_delay)));
           free_cls.push_back(mtype >> 2);
           free_data.push_back(len - 1);
         end
@@ -790,10 +832,10 @@ module tb_tl_tx;
       changed = 1'b0;
       while (peer_free_on && free_at.size() != 0 && free_at[0] <= longint'(cycle)) begin
         if (free_cls[0] == CLASS_P) begin
-          freed_pending.p_hdr  += 1;
+          freed_pending.p_hdr += 1;
           freed_pending.p_data += CREDIT_W'(free_data[0]);
         end else begin
-          freed_pending.np_hdr  += 1;
+          freed_pending.np_hdr += 1;
           freed_pending.np_data += CREDIT_W'(free_data[0]);
         end
         void'(free_at.pop_front());
@@ -802,8 +844,9 @@ module tb_tl_tx;
         changed = 1'b1;
       end
       peer_freed_valid <= 1'b0;
-      if (peer_valid && session_up && (changed || freed_pending != freed_given) && chance(50)
-          && !peer_cap_valid) begin
+      if (peer_valid && session_up && (changed || freed_pending != freed_given) && chance(
+              50
+          ) && !peer_cap_valid) begin
         peer_freed_valid <= 1'b1;
         peer_freed       <= freed_pending;
       end
@@ -824,7 +867,9 @@ module tb_tl_tx;
       end else if (own_free_on && session_up && !session_end && chance(own_pct)) begin
         credit_cnt_t next;
         next = own_freed;
-        case (range(0, 5))
+        case (range(
+            0, 5
+        ))
           0: next.p_hdr = next.p_hdr + CREDIT_W'(range(1, 2));
           1: next.p_data = next.p_data + CREDIT_W'(range(1, 40));
           2: next.np_hdr = next.np_hdr + CREDIT_W'(range(1, 17));
@@ -857,21 +902,21 @@ module tb_tl_tx;
       drv_msg[cls]    = null;
       wait_count[cls] = 0;
     end
-    p_eops       = 0;
+    p_eops = 0;
     txn_first_started.delete();
     txn_cut.delete();
-    peer_valid   = 1'b0;
-    used_p_hdr   = 0;
-    used_p_data  = 0;
-    used_np_hdr  = 0;
+    peer_valid = 1'b0;
+    used_p_hdr = 0;
+    used_p_data = 0;
+    used_np_hdr = 0;
     used_np_data = 0;
-    freed_given  = '0;
+    freed_given = '0;
     freed_pending = '0;
     free_at.delete();
     free_cls.delete();
     free_data.delete();
-    own_model    = '0;
-    reported     = '0;
+    own_model = '0;
+    reported  = '0;
     own_hist_value.delete();
     own_hist_cycle.delete();
     scan_unreported();
@@ -891,7 +936,7 @@ module tb_tl_tx;
     init_send  <= 1'b1;
     init_reply <= reply;
     tick();
-    init_send  <= 1'b0;
+    init_send <= 1'b0;
     fork
       begin
         while (!init_sent) tick();
@@ -928,7 +973,8 @@ module tb_tl_tx;
       int keep;
       keep = 0;
       if (chance(50)) begin
-        while (keep < to_push[CLASS_NP].size() && to_push[CLASS_NP][keep].mtype == MSG_NP_DATA) keep++;
+        while (keep < to_push[CLASS_NP].size() && to_push[CLASS_NP][keep].mtype == MSG_NP_DATA)
+        keep++;
       end
       while (to_push[CLASS_NP].size() > keep) void'(to_push[CLASS_NP].pop_back());
       to_push[CLASS_CPL].delete();
@@ -946,11 +992,29 @@ module tb_tl_tx;
     case (cls)
       CLASS_P: return make_msg(cls, MSG_P_WR, range(2, 10), next_txn++, 1'b1, chance(relaxed_pct));
       CLASS_NP:
-      return make_msg(cls, short ? MSG_NP_RD : MSG_NP_WR, short ? 1 : range(2, 10), next_txn++,
-                      !short, chance(relaxed_pct));
+      return make_msg(
+          cls,
+          short ? MSG_NP_RD : MSG_NP_WR,
+          short ? 1 : range(
+              2, 10
+          ),
+          next_txn++,
+          !short,
+          chance(
+              relaxed_pct)
+      );
       default:
-      return make_msg(cls, short ? MSG_CPL_WR : MSG_CPL_RD, short ? 1 : range(2, 9), next_txn++,
-                      1'b1, chance(relaxed_pct));
+      return make_msg(
+          cls,
+          short ? MSG_CPL_WR : MSG_CPL_RD,
+          short ? 1 : range(
+              2, 9
+          ),
+          next_txn++,
+          1'b1,
+          chance(
+              relaxed_pct)
+      );
     endcase
   endfunction
 
@@ -986,7 +1050,8 @@ module tb_tl_tx;
           break;
         end
         if (mlist[cls][index].state == DELIVERED && mlist[cls][index].drop) begin
-          fail($sformatf("class %0d message %0d delivered though dropped", cls, mlist[cls][index].id));
+          fail($sformatf("class %0d message %0d delivered though dropped", cls, mlist[cls][index].id
+               ));
         end
       end
     end
@@ -1023,43 +1088,43 @@ module tb_tl_tx;
     if (!$value$plusargs("np_slow=%d", np_slow)) np_slow = 1;
     rng = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
     void'(rnd());
-    errors        = 0;
-    next_id       = 0;
-    next_txn      = 0;
-    dense         = 1'b0;
-    peer_free_on  = 1'b1;
-    own_free_on   = own_pct != 0;
-    latency_max   = 0;
-    latency_min   = 1000;
-    latency_count = 0;
-    credit_latency_max = 0;
-    credit_count  = 0;
-    init_count    = 0;
+    errors              = 0;
+    next_id             = 0;
+    next_txn            = 0;
+    dense               = 1'b0;
+    peer_free_on        = 1'b1;
+    own_free_on         = own_pct != 0;
+    latency_max         = 0;
+    latency_min         = 1000;
+    latency_count       = 0;
+    credit_latency_max  = 0;
+    credit_count        = 0;
+    init_count          = 0;
     strict_credit_bound = 1'b0;
-    beats_offered = 0;
-    slots_offered = 0;
+    beats_offered       = 0;
+    slots_offered       = 0;
     u_watchdog.set_limit(400000);
 
-    rst_n       = 1'b0;
-    session_up  = 1'b0;
-    session_end = 1'b0;
-    init_send   = 1'b0;
-    init_reply  = 1'b0;
+    rst_n          = 1'b0;
+    session_up     = 1'b0;
+    session_end    = 1'b0;
+    init_send      = 1'b0;
+    init_reply     = 1'b0;
     peer_cap_valid = 1'b0;
-    peer_cap    = '0;
-    peer_freed  = '0;
+    peer_cap       = '0;
+    peer_freed     = '0;
     do_reset();
 
     case (test)
-      "latency":                  run_latency();
-      "dense_packing":            run_dense();
+      "latency":                    run_latency();
+      "dense_packing":              run_dense();
       "credits_exhausted_returned": run_credits();
-      "stamps":                   run_stamps();
-      "credit_updates":           run_credit_updates();
-      "init":                     run_init();
-      "session_end":              run_session_end();
-      "reset_midtraffic":         run_reset();
-      default:                    run_random();
+      "stamps":                     run_stamps();
+      "credit_updates":             run_credit_updates();
+      "init":                       run_init();
+      "session_end":                run_session_end();
+      "reset_midtraffic":           run_reset();
+      default:                      run_random();
     endcase
 
     final_checks();
@@ -1083,7 +1148,7 @@ module tb_tl_tx;
     bring_up(big_cap());
     latency_max = 0;
     for (int index = 0; index < msgs; index++) begin
-      to_push[index % 3].push_back(one_msg(index % 3));
+      to_push[index%3].push_back(one_msg(index % 3));
       wait_drained(400);
       tick(range(1, 8));
     end
@@ -1096,13 +1161,14 @@ module tb_tl_tx;
     longint start_cycle;
     longint start_slots;
     longint start_beats;
-    dense   = 1'b1;
+    dense = 1'b1;
     push_pct = 100;
 
     // Nine-slot posted writes: fill while the session is down, then release
     send_init(1'b0);
     for (int round = 0; round < 3; round++) begin
-      repeat (14) to_push[CLASS_P].push_back(make_msg(CLASS_P, MSG_P_WR, 9, next_txn++, 1'b1, 1'b0));
+      repeat (14)
+      to_push[CLASS_P].push_back(make_msg(CLASS_P, MSG_P_WR, 9, next_txn++, 1'b1, 1'b0));
       tick(60);
       peer_cap       <= big_cap();
       peer_cap_valid <= 1'b1;
@@ -1130,11 +1196,29 @@ module tb_tl_tx;
         int len;
         len = range(low, low + 2 > 10 ? 10 : low + 2);
         case (index % 3)
-          CLASS_P: to_push[CLASS_P].push_back(make_msg(CLASS_P, MSG_P_WR, len < 2 ? 2 : len, next_txn++, 1'b1, 1'b0));
-          CLASS_NP: to_push[CLASS_NP].push_back(make_msg(CLASS_NP, len == 1 ? MSG_NP_RD : MSG_NP_WR, len,
-                                                         next_txn++, len != 1, chance(relaxed_pct)));
-          default: to_push[CLASS_CPL].push_back(make_msg(CLASS_CPL, len == 1 ? MSG_CPL_WR : MSG_CPL_RD,
-                                                         len > 9 ? 9 : len, next_txn++, 1'b1, chance(relaxed_pct)));
+          CLASS_P:
+          to_push[CLASS_P].push_back(make_msg(
+                                     CLASS_P, MSG_P_WR, len < 2 ? 2 : len, next_txn++, 1'b1, 1'b0));
+          CLASS_NP:
+          to_push[CLASS_NP].push_back(make_msg(
+                                      CLASS_NP,
+                                      len == 1 ? MSG_NP_RD : MSG_NP_WR,
+                                      len,
+                                      next_txn++,
+                                      len != 1,
+                                      chance(
+                                          relaxed_pct)
+                                      ));
+          default:
+          to_push[CLASS_CPL].push_back(make_msg(
+                                       CLASS_CPL,
+                                       len == 1 ? MSG_CPL_WR : MSG_CPL_RD,
+                                       len > 9 ? 9 : len,
+                                       next_txn++,
+                                       1'b1,
+                                       chance(
+                                           relaxed_pct)
+                                       ));
         endcase
       end
       tick(80);
@@ -1146,7 +1230,8 @@ module tb_tl_tx;
       start_slots = slots_offered;
       session_up <= 1'b1;
       wait_drained(600);
-      $display("MEASURE dense_mix sizes %0d-%0d slots_per_beat %0.2f", low, low + 2 > 10 ? 10 : low + 2,
+      $display("MEASURE dense_mix sizes %0d-%0d slots_per_beat %0.2f", low,
+               low + 2 > 10 ? 10 : low + 2,
                real'(slots_offered - start_slots) / real'(beats_offered - start_beats));
       end_session();
       tick(5);
@@ -1155,13 +1240,20 @@ module tb_tl_tx;
     // Three classes pushing at full rate
     dense = 1'b0;
     bring_up('{p_hdr: 8'd255, p_data: 16'd4000, np_hdr: 8'd255, np_data: 16'd4000});
-    free_delay = 4;
+    free_delay  = 4;
     start_beats = beats_offered;
     start_slots = slots_offered;
     start_cycle = longint'(cycle);
     for (int index = 0; index < msgs; index++) begin
-      to_push[index % 3].push_back(make_msg(index % 3, index % 3 == CLASS_P ? MSG_P_WR
-          : index % 3 == CLASS_NP ? MSG_NP_WR : MSG_CPL_RD, 9, next_txn++, 1'b1, 1'b1));
+      to_push[index%3].push_back(make_msg(
+                                 index % 3,
+                                 index % 3 == CLASS_P ? MSG_P_WR
+          : index % 3 == CLASS_NP ? MSG_NP_WR : MSG_CPL_RD,
+                                 9,
+                                 next_txn++,
+                                 1'b1,
+                                 1'b1
+                                 ));
     end
     wait_drained(msgs * 10);
     $display("MEASURE three_class_nine_slot slots_per_cycle %0.2f",
@@ -1179,7 +1271,7 @@ module tb_tl_tx;
       end_session();
       tick(10);
       bring_up('{p_hdr: 8'(range(1, 4)), p_data: 16'(range(9, 30)), np_hdr: 8'(range(1, 3)),
-                 np_data: 16'(range(9, 20))});
+               np_data: 16'(range(9, 20))});
     end
   endtask
 
@@ -1227,7 +1319,7 @@ module tb_tl_tx;
   task automatic run_session_end();
     for (int round = 0; round < 10; round++) begin
       bring_up('{p_hdr: 8'(range(2, 20)), p_data: 16'(range(12, 100)), np_hdr: 8'(range(1, 10)),
-                 np_data: 16'(range(9, 60))});
+               np_data: 16'(range(9, 60))});
       own_free_on = 1'b1;
       own_pct = 5;
       gen_mix(msgs / 10, 1, 10);
@@ -1242,7 +1334,7 @@ module tb_tl_tx;
 
   task automatic run_reset();
     for (int round = 0; round < 6; round++) begin
-        bring_up(big_cap());
+      bring_up(big_cap());
       gen_mix(msgs / 6, 1, 10);
       tick(range(10, 120));
       do_reset();
