@@ -129,6 +129,10 @@ are in bits.
      - 1
      - out
      - Level interrupt, OR of enabled pending sources
+   * - ``link_up_o``
+     - 1
+     - out
+     - Link up, high in the states UP, RETRAIN, STANDBY and WAKE (section 8.1)
    * - ``phy_tx_data_o``
      - 8 x 64
      - out
@@ -163,8 +167,8 @@ are in bits.
      - Electrical-idle acknowledge
 
 In reset, ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o``,
-``phy_tx_valid_o`` and ``irq_o`` are low, ``phy_lane_en_o`` is 0x03 and
-``phy_eidle_req_o`` is high.
+``phy_tx_valid_o``, ``irq_o`` and ``link_up_o`` are low, ``phy_lane_en_o`` is
+0x03 and ``phy_eidle_req_o`` is high.
 
 3 AXI4-Stream slot stream
 =========================
@@ -568,6 +572,21 @@ The link state machine has the states below. The state is readable in the
    * - 5
      - WAKE
      - Leaving electrical idle
+
+The output ``link_up_o`` is driven from a register and is high exactly in the
+cycles in which the state is UP, RETRAIN, STANDBY or WAKE. It rises in the
+first cycle of UP, which is the cycle after the decoder's verdict on the init
+flit that brings the end up. Payload flits are taken only while the end is up,
+so ``link_up_o`` is already high when the first beat of a session is offered
+at the receive port. It stays high through width changes, retrains, standby
+and wake. It falls in the cycle in which a restart starts, which is the first
+cycle of INIT (section 8.3), before the abort beat of the restart and before
+any beat of the next session. It falls at once when ``rst_ni`` is asserted and
+stays low through QUIET and INIT until the next link-up. A beat that the
+receive port offered before a restart is held until ``TREADY`` (section 3.3),
+so it can be taken while ``link_up_o`` is low. A read of ``STATUS`` shows the
+state of the cycle before its setup phase (section 11.1), and ``link_up_o`` in
+that cycle matches it.
 
 8.2 Bring-up
 ------------

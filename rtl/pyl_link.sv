@@ -37,6 +37,7 @@ module pyl_link
   output logic                                 pslverr_o,
 
   output logic                                 irq_o,
+  output logic                                 link_up_o,
 
   // PHY transmit
   output logic [LANES-1:0][LANE_W-1:0]         phy_tx_data_o,
@@ -475,6 +476,11 @@ module pyl_link
     .irq_o     (irq_o),
     .busy_o    (unit_busy[UNIT_REGS])
   );
+
+  // ===========================================================================
+  // Link status
+  // ===========================================================================
+  assign link_up_o = link_up;
 
   // ===========================================================================
   // Flit counter events

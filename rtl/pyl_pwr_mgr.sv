@@ -591,12 +591,21 @@ module pyl_pwr_mgr
   end
 
   // ===========================================================================
-  // Transmit hold and status
+  // Link up, transmit hold and status
   // ===========================================================================
+  logic link_up_q;
+  logic link_up_d;
+
+  // Loaded from the next state, so the flop equals the decode of the state register in every
+  // cycle and the top-level port comes straight from a register
+  assign link_up_d = state_d == LINK_UP || state_d == LINK_RETRAIN || state_d == LINK_STANDBY
+                  || state_d == LINK_WAKE;
+
   // The hold takes the acknowledge one cycle late, which only delays the first flit after a
   // wake. STATUS is a snapshot one cycle old.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      link_up_q <= 1'b0;
       tx_hold_q <= 1'b1;
       status_q <= '{
           link_state: LINK_QUIET,
@@ -611,6 +620,7 @@ module pyl_pwr_mgr
           rxbuf_empty: 1'b1
       };
     end else begin
+      link_up_q <= link_up_d;
       tx_hold_q <= entry_d || (state_d == LINK_RETRAIN && phase_d != PH_MSG) || eidle_req_d
                 || phy_eidle_ack_i;
       status_q <= '{
@@ -644,7 +654,7 @@ module pyl_pwr_mgr
   // A control flit after each switch puts the new width on the lanes of an idle link
   assign report_force_o = link_up && neg_tx_width != neg_width_prev_q;
 
-  assign link_up_o = link_up;
+  assign link_up_o = link_up_q;
   assign restart_o = restart_q;
   assign retrain_replay_o = retrain_replay_q;
   assign tx_width_o = neg_tx_width;
@@ -669,6 +679,8 @@ module pyl_pwr_mgr
   `PYL_ASSERT_KNOWN(a_state_known, state_q)
   `PYL_ASSERT_KNOWN(a_outputs_known, {init_req_o, pmsg_valid_o, link_up_o, tx_hold_o, lane_en_q,
                                       eidle_req_q, restart_q, retrain_replay_q, hold_recent_o})
+  `PYL_ASSERT(a_link_up_state,
+              link_up_o == (state_q inside {LINK_UP, LINK_RETRAIN, LINK_STANDBY, LINK_WAKE}))
   `PYL_ASSERT(a_lanes_awake, phy_lane_en_o[1:0] == 2'b11)
   `PYL_ASSERT(a_tx_lanes_enabled, (width_lanes(tx_width_i) & ~phy_lane_en_o) == '0)
   `PYL_ASSERT(a_pmsg_hold, pmsg_valid_o && !pmsg_sent_i |=> (pmsg_valid_o && $stable(pmsg_o)

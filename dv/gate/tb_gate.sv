@@ -86,6 +86,7 @@ module tb_gate;
   logic                      pready_a,     pready_b;
   logic                      pslverr_a,    pslverr_b;
   logic                      irq_a,        irq_b;
+  logic                      link_up_a,    link_up_b;
   logic [LANES*LANE_W-1:0]   tx_data_a,    tx_data_b;
   logic [LANES-1:0]          tx_valid_a,   tx_valid_b;
   logic [LANES*LANE_W-1:0]   rx_data_a,    rx_data_b;
@@ -124,6 +125,7 @@ module tb_gate;
     .pready_o         (pready_a),
     .pslverr_o        (pslverr_a),
     .irq_o            (irq_a),
+    .link_up_o        (link_up_a),
     .phy_tx_data_o    (tx_data_a),
     .phy_tx_valid_o   (tx_valid_a),
     .phy_rx_data_i    (rx_data_a),
@@ -160,6 +162,7 @@ module tb_gate;
     .pready_o         (pready_b),
     .pslverr_o        (pslverr_b),
     .irq_o            (irq_b),
+    .link_up_o        (link_up_b),
     .phy_tx_data_o    (tx_data_b),
     .phy_tx_valid_o   (tx_valid_b),
     .phy_rx_data_i    (rx_data_b),
@@ -332,7 +335,7 @@ module tb_gate;
   function automatic string unknown_controls(
       input logic tready, input logic m_tvalid, input logic [AXIS_KEEP_W-1:0] m_tkeep,
       input logic [AXIS_RX_USER_W-1:0] m_tuser, input logic m_tlast, input logic pready,
-      input logic pslverr, input logic irq, input logic [LANES-1:0] lane_en,
+      input logic pslverr, input logic irq, input logic link_up, input logic [LANES-1:0] lane_en,
       input logic eidle_req, input logic [LANES-1:0] tx_valid);
     string names;
     names = "";
@@ -346,6 +349,7 @@ module tb_gate;
     if (unknown(pready)) names = {names, " pready_o"};
     if (unknown(pslverr)) names = {names, " pslverr_o"};
     if (unknown(irq)) names = {names, " irq_o"};
+    if (unknown(link_up)) names = {names, " link_up_o"};
     if (unknown(lane_en)) names = {names, $sformatf(" phy_lane_en_o=%b", lane_en)};
     if (unknown(eidle_req)) names = {names, " phy_eidle_req_o"};
     if (unknown(tx_valid)) names = {names, $sformatf(" phy_tx_valid_o=%b", tx_valid)};
@@ -385,11 +389,11 @@ module tb_gate;
   // Sampled mid-cycle, once the zero-delay netlist has settled
   always @(negedge clk) begin
     check_known(0, unknown_controls(s_tready_a, m_tvalid_a, m_tkeep_a, m_tuser_a, m_tlast_a,
-                                    pready_a, pslverr_a, irq_a, lane_en_a, eidle_req_a,
-                                    tx_valid_a));
+                                    pready_a, pslverr_a, irq_a, link_up_a, lane_en_a,
+                                    eidle_req_a, tx_valid_a));
     check_known(1, unknown_controls(s_tready_b, m_tvalid_b, m_tkeep_b, m_tuser_b, m_tlast_b,
-                                    pready_b, pslverr_b, irq_b, lane_en_b, eidle_req_b,
-                                    tx_valid_b));
+                                    pready_b, pslverr_b, irq_b, link_up_b, lane_en_b,
+                                    eidle_req_b, tx_valid_b));
   end
 
   // ===========================================================================

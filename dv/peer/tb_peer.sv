@@ -98,6 +98,7 @@ module tb_peer;
   logic                         pready;
   logic                         pslverr;
   logic                         irq;
+  logic                         link_up;
 
   logic [LANES-1:0][LANE_W-1:0] phy_tx_data;
   lane_mask_t                   phy_tx_valid;
@@ -137,6 +138,7 @@ module tb_peer;
     .pready_o         (pready),
     .pslverr_o        (pslverr),
     .irq_o            (irq),
+    .link_up_o        (link_up),
     .phy_tx_data_o    (phy_tx_data),
     .phy_tx_valid_o   (phy_tx_valid),
     .phy_rx_data_i    (phy_rx_data),
@@ -468,6 +470,19 @@ module tb_peer;
   end
 
   always @(negedge clk) m_axis_tready <= sink_ready;
+
+  // Link-up output, low in reset and high when a beat other than an abort is
+  // first offered at the receive port
+  bit link_up_held;
+
+  always @(posedge clk) begin
+    if (!rst_n && link_up !== 1'b0) tb_error($sformatf("link_up_o is %b in reset", link_up));
+    if (rst_n && $isunknown(link_up)) tb_error("link_up_o unknown");
+    if (rst_n && m_axis_tvalid && !link_up_held && !m_axis_tuser[AXIS_ABORT_BIT] &&
+        link_up !== 1'b1)
+      tb_error("receive beat offered with link_up_o low");
+    link_up_held = rst_n && m_axis_tvalid && !m_axis_tready;
+  end
 
   // ===========================================================================
   // APB driver

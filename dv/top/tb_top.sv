@@ -36,9 +36,14 @@ module tb_top;
   localparam int unsigned CTRL_STANDBY_BIT   = 8;
   localparam int unsigned CTRL_WAKE_BIT      = 9;
   localparam int unsigned COUNTERS           = 24;
+  localparam int unsigned QUIET_RESET        = 512;
+  localparam int unsigned RX_ABORT_BIT       = 4;
 
   // STATUS fields
+  localparam logic [2:0]  STATE_UP           = 3'd2;
+  localparam logic [2:0]  STATE_RETRAIN      = 3'd3;
   localparam logic [2:0]  STATE_STANDBY      = 3'd4;
+  localparam logic [2:0]  STATE_WAKE         = 3'd5;
   localparam int unsigned STATUS_EIDLE_REQ   = 24;
 
   // Counters
@@ -120,6 +125,7 @@ module tb_top;
   logic                          pready[2];
   logic                          pslverr[2];
   logic                          irq[2];
+  logic                          link_up[2];
   logic [LANES-1:0][LANE_W-1:0]  tx_data[2];
   lane_mask_t                    tx_valid[2];
   logic [LANES-1:0][LANE_W-1:0]  rx_data[2];
@@ -162,6 +168,7 @@ module tb_top;
     .pready_o         (pready[END_A]),
     .pslverr_o        (pslverr[END_A]),
     .irq_o            (irq[END_A]),
+    .link_up_o        (link_up[END_A]),
     .phy_tx_data_o    (tx_data[END_A]),
     .phy_tx_valid_o   (tx_valid[END_A]),
     .phy_rx_data_i    (rx_data[END_A]),
@@ -198,6 +205,7 @@ module tb_top;
     .pready_o         (pready[END_B]),
     .pslverr_o        (pslverr[END_B]),
     .irq_o            (irq[END_B]),
+    .link_up_o        (link_up[END_B]),
     .phy_tx_data_o    (tx_data[END_B]),
     .phy_tx_valid_o   (tx_valid[END_B]),
     .phy_rx_data_i    (rx_data[END_B]),
@@ -651,6 +659,7 @@ module tb_top;
                status_a[5:4] != code || status_b[5:4] != code ||
                status_a[7:6] != code || status_b[7:6] != code ||
                status_a[26] || status_b[26]);
+    expect_link_up($sformatf("at x%0d", lanes));
   endtask
 
   task automatic bring_up(input int unsigned lanes, input bit standby);
@@ -743,6 +752,7 @@ module tb_top;
         return;
       end
     end
+    expect_link_up("in standby");
   endtask
 
   // Error and framing counters that must stay at zero on a clean link
@@ -760,6 +770,194 @@ module tb_top;
     if (last_delivery[dir] <= first_delivery[dir]) return 0.0;
     return real'(delivered_slots[dir]) / real'(last_delivery[dir] - first_delivery[dir]);
   endfunction
+
+  // ===========================================================================
+  // Link-up output
+  // ===========================================================================
+  // Checked in every test: low in reset, high whenever a beat other than an
+  // abort is first offered at the receive port, and in step with the state
+  // that STATUS reports for the cycle before the setup phase of its read
+  logic            link_up_q[2];
+  logic            rst_n_q[2];
+  logic            m_held_q[2];
+  longint unsigned link_up_rises[2];
+  longint unsigned link_up_falls[2];
+  longint unsigned link_up_rise_at[2];
+  longint unsigned link_up_fall_at[2];
+  longint unsigned link_up_eidle[2];
+  longint unsigned reset_start[2];
+  longint unsigned reset_release[2];
+  longint unsigned init_sent_q[2];
+  longint unsigned init_after_reset[2];
+  bit              init_watch[2];
+  longint unsigned abort_since[2];
+  longint unsigned abort_first[2];
+  bit              status_pending[2];
+  logic            status_link_up[2];
+  longint unsigned status_checks[2];
+
+  initial begin
+    for (int e = 0; e < 2; e++) begin
+      link_up_q[e]        = 1'b0;
+      rst_n_q[e]          = 1'b1;
+      m_held_q[e]         = 1'b0;
+      link_up_rises[e]    = 0;
+      link_up_falls[e]    = 0;
+      link_up_rise_at[e]  = 0;
+      link_up_fall_at[e]  = 0;
+      link_up_eidle[e]    = 0;
+      reset_start[e]      = 0;
+      reset_release[e]    = 0;
+      init_sent_q[e]      = 0;
+      init_after_reset[e] = 0;
+      init_watch[e]       = 1'b0;
+      abort_since[e]      = 0;
+      abort_first[e]      = 0;
+      status_pending[e]   = 1'b0;
+      status_link_up[e]   = 1'b0;
+      status_checks[e]    = 0;
+    end
+  end
+
+  function automatic bit state_is_up(logic [2:0] state);
+    return state == STATE_UP || state == STATE_RETRAIN || state == STATE_STANDBY ||
+           state == STATE_WAKE;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int e = 0; e < 2; e++) begin
+      string name;
+      bit    offered;
+      name = (e == END_A) ? "A" : "B";
+
+      // Reset edges, and the first init flit that the end sends after a reset
+      if (!rst_n[e] && rst_n_q[e]) begin
+        reset_start[e] = cycle;
+        init_watch[e]  = 1'b1;
+      end
+      if (rst_n[e] && !rst_n_q[e]) reset_release[e] = cycle;
+      if (init_watch[e] && rst_n[e] && u_chan.flits_of_type[e][FLIT_INIT] != init_sent_q[e]) begin
+        init_after_reset[e] = cycle;
+        init_watch[e]       = 1'b0;
+      end
+      init_sent_q[e] = u_chan.flits_of_type[e][FLIT_INIT];
+
+      // Level
+      if (!rst_n[e] && link_up[e] !== 1'b0) begin
+        fail($sformatf("end %s: link_up_o is %b in reset", name, link_up[e]));
+      end
+      if (rst_n[e] && $isunknown(link_up[e])) fail($sformatf("end %s: link_up_o unknown", name));
+      if (link_up[e] === 1'b1 && link_up_q[e] !== 1'b1) begin
+        link_up_rises[e]++;
+        link_up_rise_at[e] = cycle;
+      end
+      if (link_up[e] !== 1'b1 && link_up_q[e] === 1'b1) begin
+        link_up_falls[e]++;
+        link_up_fall_at[e] = cycle;
+      end
+      if (link_up[e] === 1'b1 && eidle_ack[e]) link_up_eidle[e]++;
+
+      // Beats first offered at the receive port
+      offered = rst_n[e] && m_tvalid[e] && !m_held_q[e];
+      if (offered && m_tuser[e][RX_ABORT_BIT]) begin
+        if (abort_first[e] == 0 && abort_since[e] != 0 && cycle >= abort_since[e]) begin
+          abort_first[e] = cycle;
+        end
+      end else if (offered && link_up[e] !== 1'b1) begin
+        fail($sformatf("end %s: receive beat offered with link_up_o low", name));
+      end
+      m_held_q[e] = rst_n[e] && m_tvalid[e] && !m_tready[e];
+
+      // STATUS reads, whose data shows the cycle before the setup phase
+      if (!rst_n[e]) status_pending[e] = 1'b0;
+      if (status_pending[e] && psel[e] && penable[e] && pready[e]) begin
+        status_pending[e] = 1'b0;
+        status_checks[e]++;
+        if (state_is_up(prdata[e][2:0]) != status_link_up[e]) begin
+          fail($sformatf("end %s: STATUS state %0d read while link_up_o was %b", name,
+                         prdata[e][2:0], status_link_up[e]));
+        end
+      end
+      if (rst_n[e] && rst_n_q[e] && psel[e] && !penable[e] && !pwrite[e] &&
+          paddr[e] == REG_STATUS) begin
+        status_pending[e] = 1'b1;
+        status_link_up[e] = link_up_q[e];
+      end
+
+      link_up_q[e] = link_up[e];
+      rst_n_q[e]   = rst_n[e];
+    end
+  end
+
+  // Both ends up, as the state after link-up, standby, wake, retrain and width
+  // changes requires
+  task automatic expect_link_up(input string when);
+    for (int e = 0; e < 2; e++) begin
+      if (link_up[e] !== 1'b1) begin
+        fail($sformatf("end %s: link_up_o low %s", e == END_A ? "A" : "B", when));
+      end
+    end
+  endtask
+
+  // One rise at link-up and no fall since, for a test without a reset
+  task automatic check_link_up_steady();
+    for (int e = 0; e < 2; e++) begin
+      string name;
+      name = (e == END_A) ? "A" : "B";
+      if (link_up_rises[e] != 1 || link_up_falls[e] != 0) begin
+        fail($sformatf("end %s: link_up_o rose %0d and fell %0d times, expected once and never",
+                       name, link_up_rises[e], link_up_falls[e]));
+      end
+      if (status_checks[e] == 0) fail($sformatf("end %s: no STATUS read checked link_up_o", name));
+    end
+    expect_link_up("at the end of the test");
+  endtask
+
+  // Reset of end e in mid-traffic. The reset end falls at its reset and comes
+  // up no earlier than the quiet time after release. The other end falls when
+  // it restarts on the reset end's init flit, before any abort beat and before
+  // the reset end can come up, and rises again later.
+  task automatic check_link_up_reset(input int unsigned e);
+    int unsigned other;
+    other = 1 - e;
+    for (int x = 0; x < 2; x++) begin
+      if (link_up_rises[x] != 2 || link_up_falls[x] != 1) begin
+        fail($sformatf("end %0d: link_up_o rose %0d and fell %0d times across one reset", x,
+                       link_up_rises[x], link_up_falls[x]));
+      end
+    end
+    if (link_up_fall_at[e] != reset_start[e]) begin
+      fail($sformatf("end %0d: link_up_o fell at cycle %0d, reset asserted at cycle %0d", e,
+                     link_up_fall_at[e], reset_start[e]));
+    end
+    if (link_up_rise_at[e] < reset_release[e] + QUIET_RESET) begin
+      fail($sformatf("end %0d: link_up_o rose %0d cycles after reset release", e,
+                     link_up_rise_at[e] - reset_release[e]));
+    end
+    if (init_after_reset[e] == 0) begin
+      fail($sformatf("end %0d: no init flit after its reset", e));
+    end else if (link_up_fall_at[other] <= init_after_reset[e]) begin
+      fail($sformatf("end %0d: link_up_o fell at cycle %0d, before the peer's init at cycle %0d",
+                     other, link_up_fall_at[other], init_after_reset[e]));
+    end
+    if (abort_first[other] != 0 && abort_first[other] <= link_up_fall_at[other]) begin
+      fail($sformatf("end %0d: abort beat at cycle %0d, link_up_o fell at cycle %0d", other,
+                     abort_first[other], link_up_fall_at[other]));
+    end
+    if (link_up_fall_at[other] >= link_up_rise_at[e] ||
+        link_up_rise_at[other] <= link_up_fall_at[other]) begin
+      fail($sformatf("end %0d: link_up_o fell at cycle %0d and rose at %0d, peer up at %0d", other,
+                     link_up_fall_at[other], link_up_rise_at[other], link_up_rise_at[e]));
+    end
+    measure("reset_link_up_fall_after_init", real'(link_up_fall_at[other] - init_after_reset[e]),
+            "target report");
+    measure("reset_link_up_low_cycles", real'(link_up_rise_at[other] - link_up_fall_at[other]),
+            "target report");
+    if (abort_first[other] != 0) begin
+      measure("reset_abort_after_fall", real'(abort_first[other] - link_up_fall_at[other]),
+              "target >0");
+    end
+  endtask
 
   // ===========================================================================
   // Tests
@@ -815,6 +1013,7 @@ module tb_top;
     else begin
       setup_done = 1'b1;
       wait (test_done);
+      if (kind != "reset" && kind != "apb_regs") check_link_up_steady();
     end
 
     if (failure == "" && errors != 0) failure = first_error;

@@ -198,6 +198,7 @@ task automatic test_reset();
   // Reset in mid-traffic
   sb_set_at_most_once(AB, 1'b1);
   sb_set_at_most_once(BA, 1'b1);
+  abort_since[other] = cycle;
   reset_end(e, param_reset);
   set_ctrl(e, param_width, 1'b0);
   wait_up(20000);
@@ -225,6 +226,7 @@ task automatic test_reset();
   if (value != 1) fail($sformatf("end %0d: PEER_RESET %0d after one peer reset", other, value));
   read_counter(e, CNT_PEER_RESET, value);
   if (value != 0) fail($sformatf("end %0d: PEER_RESET %0d after its own reset", e, value));
+  check_link_up_reset(e);
 endtask
 
 // =============================================================================
@@ -603,6 +605,11 @@ task automatic test_retrain();
   wait_drained(60000);
   read_counter(END_A, CNT_RETRAIN, value);
   if (value == 0) fail("end A never retrained");
+
+  // Each retrain passes through electrical idle with the link up
+  for (int e = 0; e < 2; e++) begin
+    if (link_up_eidle[e] == 0) fail($sformatf("end %0d: link_up_o never high in electrical idle", e));
+  end
 endtask
 
 // =============================================================================
