@@ -12,7 +12,9 @@ export PLATFORM             = asap7
 export DESIGN_NAME         ?= pyl_link
 export DESIGN_NICKNAME     ?= $(DESIGN_NAME)
 
-export VERILOG_FILES        = $(addprefix $(REPO_ROOT)/,$(filter rtl/%.sv,$(file < $(REPO_ROOT)/rtl/pyl_link.f)))
+# The transaction layer and its units come from their own file list
+FILE_LIST                   = $(if $(filter pyl_tl%,$(DESIGN_NAME)),rtl/pyl_tl.f,rtl/pyl_link.f)
+export VERILOG_FILES        = $(addprefix $(REPO_ROOT)/,$(filter rtl/%.sv,$(file < $(REPO_ROOT)/$(FILE_LIST))))
 export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl
 export VERILOG_DEFINES      = -DPYL_ASAP7_MACROS -DPYL_ASAP7_CELLS
 export SDC_FILE             = $(SYN_DIR)/constraint.sdc

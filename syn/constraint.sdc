@@ -4,7 +4,7 @@
 
 set clk_period 3000
 
-# Top-level ports of pyl_link, and the unit ports wired straight to them
+# Top-level ports of pyl_link and pyl_tl, and the unit ports wired straight to them
 set top_input_delay_max   900
 set top_input_delay_min   100
 set top_output_delay_max  900
@@ -26,7 +26,10 @@ set unit_output_delay_min 0
 
 set top_port_patterns {
   rst_ni s_axis_* m_axis_* phy_* psel_i penable_i paddr_i pwrite_i pwdata_i pstrb_i
-  pprot_i prdata_o pready_o pslverr_o irq_o
+  pprot_i prdata_o pready_o pslverr_o irq_o link_up_o
+  s_axi_* m_axi_* tx_axis_* rx_axis_* link_up_i
+  aw_valid_* aw_ready_* aw_i aw_o w_valid_* w_ready_* w_i w_o b_valid_* b_ready_* b_i b_o
+  ar_valid_* ar_ready_* ar_i ar_o r_valid_* r_ready_* r_i r_o
 }
 
 # =============================================================================

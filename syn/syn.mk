@@ -29,7 +29,7 @@ define syn_report
 	done
 endef
 
-.PHONY: synth pnr syn-flow-check
+.PHONY: synth synth-tl pnr syn-flow-check
 
 syn-flow-check:
 	@test -f "$(FLOW_HOME)/Makefile" \
@@ -44,6 +44,16 @@ synth: syn-flow-check
 	$(call syn_report,pyl_link,synth,crossings)
 	grep -q "^paths through a unit 0$$" $(SYN_BUILD)/pyl_link_synth.rpt \
 	  || { echo "pyl_link: paths through a unit, see pyl_link_synth.rpt"; exit 1; }
+
+# =============================================================================
+# Synthesis and timing of the transaction layer
+# =============================================================================
+synth-tl: syn-flow-check
+	mkdir -p $(SYN_BUILD)
+	$(call syn_flow,pyl_tl) synth
+	$(call syn_report,pyl_tl,synth,crossings)
+	grep -q "^paths through a unit 0$$" $(SYN_BUILD)/pyl_tl_synth.rpt \
+	  || { echo "pyl_tl: paths through a unit, see pyl_tl_synth.rpt"; exit 1; }
 
 # =============================================================================
 # Layout, unit by unit, outside CI
