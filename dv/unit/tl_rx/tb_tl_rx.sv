@@ -1,0 +1,1141 @@
+// =============================================================================
+// tb_tl_rx.sv : Transaction layer receiver unit testbench
+// =============================================================================
+
+module tb_tl_rx;
+  import pyl_tl_pkg::*;
+
+  localparam int unsigned MAX_MSGS = 40000;
+
+  // ===========================================================================
+  // Clock, reset and cycle count
+  // ===========================================================================
+  logic        clk;
+  logic        rst_n;
+  logic [63:0] cycle;
+  longint      release_cycle;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  initial cycle = '0;
+  always @(posedge clk) cycle <= cycle + 64'd1;
+
+  pyl_tb_watchdog u_watchdog (
+      .clk_i  (clk),
+      .cycle_i(cycle)
+  );
+
+  // ===========================================================================
+  // Device under test, on its own gated clock
+  // ===========================================================================
+  logic [DATA_W-1:0] tdata;
+  logic [AXIS_KEEP_W-1:0] tkeep;
+  logic [AXIS_RX_USER_W-1:0] tuser;
+  logic tlast;
+  logic tvalid;
+  logic tready;
+  logic link_up;
+  logic enable;
+  logic cpl_valid, cpl_ready;
+  msg_beat_t cpl_beat;
+  logic p_valid, p_ready;
+  msg_beat_t p_beat;
+  logic np_valid, np_ready;
+  msg_beat_t np_beat;
+  logic mgr_idle;
+  logic session_up, session_end, init_send, init_reply, init_sent;
+  logic peer_cap_valid, peer_freed_valid, own_freed_valid;
+  credit_cap_t peer_cap;
+  credit_cnt_t peer_freed, own_freed;
+  logic init_sent_flag, init_received, draining;
+  rx_events_t events;
+  logic busy;
+  logic gclk;
+  logic link_up_q, enable_q;
+  logic wake;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up_q <= 1'b0;
+      enable_q  <= 1'b0;
+    end else begin
+      link_up_q <= link_up;
+      enable_q  <= enable;
+    end
+  end
+
+  assign wake = tvalid | init_sent | (link_up ^ link_up_q) | (enable ^ enable_q);
+
+  pyl_clk_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (busy | wake | ~rst_n),
+      .test_en_i(1'b0),
+      .gclk_o   (gclk)
+  );
+
+  pyl_tl_rx u_dut (
+      .clk_i             (gclk),
+      .rst_ni            (rst_n),
+      .rx_axis_tdata_i   (tdata),
+      .rx_axis_tkeep_i   (tkeep),
+      .rx_axis_tuser_i   (tuser),
+      .rx_axis_tlast_i   (tlast),
+      .rx_axis_tvalid_i  (tvalid),
+      .rx_axis_tready_o  (tready),
+      .link_up_i         (link_up),
+      .enable_i          (enable),
+      .cpl_valid_o       (cpl_valid),
+      .cpl_ready_i       (cpl_ready),
+      .cpl_beat_o        (cpl_beat),
+      .p_valid_o         (p_valid),
+      .p_ready_i         (p_ready),
+      .p_beat_o          (p_beat),
+      .np_valid_o        (np_valid),
+      .np_ready_i        (np_ready),
+      .np_beat_o         (np_beat),
+      .mgr_idle_i        (mgr_idle),
+      .session_up_o      (session_up),
+      .session_end_o     (session_end),
+      .init_send_o       (init_send),
+      .init_reply_o      (init_reply),
+      .init_sent_i       (init_sent),
+      .peer_cap_valid_o  (peer_cap_valid),
+      .peer_cap_o        (peer_cap),
+      .peer_freed_valid_o(peer_freed_valid),
+      .peer_freed_o      (peer_freed),
+      .own_freed_valid_o (own_freed_valid),
+      .own_freed_o       (own_freed),
+      .init_sent_flag_o  (init_sent_flag),
+      .init_received_o   (init_received),
+      .draining_o        (draining),
+      .events_o          (events),
+      .busy_o            (busy)
+  );
+
+  // ===========================================================================
+  // Test control
+  // ===========================================================================
+  string test_name;
+  int    seed;
+  int    errors;
+  int    n_msgs;
+  int    p_ready_pct;
+  int    np_ready_pct;
+
+  task automatic fail(input string text);
+    $display("FAIL %s: cycle %0d: %s", test_name, cycle, text);
+    errors++;
+  endtask
+
+  function automatic int rnd(input int low, input int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // ===========================================================================
+  // Message building, from the header formats of the specification
+  // ===========================================================================
+  typedef struct {
+    logic [3:0] mtype;
+    int         nslots;
+    slot_t      slots[16];
+    int         id;
+    int         cut;        // slots sent before an abort beat, 0 when whole
+    int         txn_last;   // id of the message that completes its transaction
+    bit         txn_first;
+    logic [15:0] stamp;
+  } msg_t;
+
+  function automatic slot_t make_hdr(input logic [3:0] mtype, input int nslots, input int tag,
+                                     input int beat, input int nbeats, input bit last,
+                                     input logic [2:0] size, input logic [1:0] burst);
+    slot_t slot;
+    slot          = {$urandom, $urandom, $urandom, $urandom};
+    slot[3:0]     = 4'(nslots - 1);
+    slot[7:4]     = mtype;
+    slot[15:8]    = 8'(tag);
+    slot[35:32]   = 4'(beat);
+    slot[40:36]   = 5'(nbeats);
+    slot[41]      = last;
+    slot[54:52]   = size;
+    slot[56:55]   = burst;
+    return slot;
+  endfunction
+
+  function automatic void fill_data(ref msg_t msg);
+    for (int index = 1; index < msg.nslots; index++) begin
+      msg.slots[index] = {32'(msg.id), 32'(index), $urandom, $urandom};
+    end
+  endfunction
+
+  // ===========================================================================
+  // Reference model of the receiver's message rules
+  // ===========================================================================
+  typedef struct {
+    bit valid;
+    int tag;
+    int next_beat;
+  } write_state_t;
+
+  write_state_t model_write[2];
+  int           credit_used[4];
+  logic [15:0]  model_p_count;
+  bit           model_session;
+  msg_t         exp_p[$];
+  msg_t         exp_np[$];
+  msg_t         exp_cpl[$];
+  msg_t         pend[2][$];
+  int           exp_malformed, exp_aborted, exp_no_session, exp_credit;
+  int           last_credit_value[4];
+
+  function automatic bit is_write(input logic [3:0] mtype);
+    return mtype inside {MSG_P_WR, MSG_P_DATA, MSG_NP_WR, MSG_NP_DATA};
+  endfunction
+
+  // Decides the fate of one message, in stream order
+  function automatic void release_credit(input int klass);
+    foreach (pend[klass][index]) begin
+      credit_used[2*klass]--;
+      credit_used[2*klass+1] -= pend[klass][index].nslots - 1;
+    end
+  endfunction
+
+  function automatic void model_take(ref msg_t msg);
+    logic [3:0] mtype;
+    int klass;
+    int tag, beat, nbeats, len_m1;
+    bit last, malformed;
+    logic [2:0] size;
+    logic [1:0] burst;
+
+    mtype  = msg.slots[0][7:4];
+    len_m1 = int'(msg.slots[0][3:0]);
+    tag    = int'(msg.slots[0][15:8]);
+    beat   = int'(msg.slots[0][35:32]);
+    nbeats = int'(msg.slots[0][40:36]);
+    last   = msg.slots[0][41];
+    size   = msg.slots[0][54:52];
+    burst  = msg.slots[0][56:55];
+    klass  = (mtype inside {MSG_P_WR, MSG_P_DATA}) ? 0 : 1;
+
+    // A new request ends the incomplete write of its class, from its header on
+    if ((mtype == MSG_P_WR && model_write[0].valid)
+        || ((mtype == MSG_NP_WR || mtype == MSG_NP_RD) && model_write[1].valid)) begin
+      release_credit(klass);
+      pend[klass].delete();
+      model_write[klass].valid = 1'b0;
+      exp_malformed++;
+    end
+
+    // The header ends that write even when the rest of its message is cut
+    if (msg.cut != 0) begin
+      exp_aborted++;
+      return;
+    end
+
+    malformed = 1'b0;
+    if (!(mtype inside {MSG_P_WR, MSG_P_DATA, MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD, MSG_CPL_WR,
+                        MSG_CPL_RD, MSG_INIT, MSG_CREDIT})) malformed = 1'b1;
+    if (mtype inside {MSG_NP_RD, MSG_CPL_WR, MSG_INIT, MSG_CREDIT} && len_m1 != 0) malformed = 1'b1;
+    if ((is_write(mtype) || mtype == MSG_CPL_RD) && len_m1 == 0) malformed = 1'b1;
+    if (mtype inside {MSG_P_WR, MSG_NP_WR, MSG_NP_RD} && (size > 3'd6 || burst == 2'd3)) begin
+      malformed = 1'b1;
+    end
+    if (mtype inside {MSG_P_DATA, MSG_NP_DATA}
+        && !(model_write[klass].valid && model_write[klass].tag == tag
+             && model_write[klass].next_beat == beat)) malformed = 1'b1;
+    if (malformed) begin
+      exp_malformed++;
+      return;
+    end
+
+    if (mtype == MSG_INIT) return;
+    if (mtype == MSG_CREDIT) begin
+      if (model_session) begin
+        exp_credit++;
+        last_credit_value[0] = int'(msg.slots[0][27:16]);
+        last_credit_value[1] = int'(msg.slots[0][43:32]);
+        last_credit_value[2] = int'(msg.slots[0][59:48]);
+        last_credit_value[3] = int'(msg.slots[0][75:64]);
+      end
+      return;
+    end
+    if (!model_session) begin
+      exp_no_session++;
+      return;
+    end
+
+    msg.stamp = model_p_count;
+    if (mtype inside {MSG_CPL_WR, MSG_CPL_RD}) begin
+      exp_cpl.push_back(msg);
+      return;
+    end
+
+    // Requests wait in their class until the transaction is whole
+    credit_used[2*klass]++;
+    credit_used[2*klass+1] += msg.nslots - 1;
+    pend[klass].push_back(msg);
+    if (is_write(mtype)) begin
+      model_write[klass] = '{valid: !last, tag: tag, next_beat: beat + nbeats};
+    end
+    if (mtype == MSG_NP_RD || last) begin
+      foreach (pend[klass][index]) begin
+        pend[klass][index].txn_last = msg.id;
+        pend[klass][index].txn_first = index == 0;
+        if (klass == 0) exp_p.push_back(pend[klass][index]);
+        else exp_np.push_back(pend[klass][index]);
+      end
+      pend[klass].delete();
+      if (klass == 0) model_p_count++;
+    end
+  endfunction
+
+  // Session end in the model: partial writes go, and so do the non-posted
+  // requests the completer has not started
+  function automatic void model_session_end();
+    model_session = 1'b0;
+    pend[0].delete();
+    pend[1].delete();
+    model_write[0].valid = 1'b0;
+    model_write[1].valid = 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Stream driver
+  // ===========================================================================
+  typedef struct {
+    slot_t data;
+    int    id;
+    bit    first;
+    bit    last;
+    bit    cut;
+  } stream_slot_t;
+
+  stream_slot_t stream_q[$];
+  longint       accepted_at[MAX_MSGS];
+  bit           beat_pending;
+  bit           abort_next;
+  int           full_beat_pct;
+  int           idle_pct;
+  longint       multi_until;
+  int           starts_in_beat;
+  int           slot_ids[4];
+  bit           slot_last[4];
+  int           beat_slots;
+
+  task automatic push_msg(ref msg_t msg);
+    int count;
+    count = (msg.cut != 0) ? msg.cut : msg.nslots;
+    for (int index = 0; index < count; index++) begin
+      stream_q.push_back('{data: msg.slots[index], id: msg.id, first: index == 0,
+                           last: index == msg.nslots - 1, cut: index == count - 1 && msg.cut != 0});
+    end
+  endtask
+
+  task automatic idle_beat();
+    tvalid = 1'b0;
+    tdata  = 'x;
+    tkeep  = '0;
+    tuser  = '0;
+    tlast  = 1'b0;
+  endtask
+
+  task automatic build_beat();
+    int limit;
+    idle_beat();
+    if (abort_next) begin
+      abort_next = 1'b0;
+      tvalid = 1'b1;
+      tuser  = 5'b10000;
+      tlast  = 1'b1;
+      beat_slots = 0;
+      beat_pending = 1'b1;
+      return;
+    end
+    if (stream_q.size() == 0 || rnd(1, 100) <= idle_pct) return;
+    limit = (rnd(1, 100) <= full_beat_pct) ? 4 : rnd(1, 4);
+    beat_slots = 0;
+    tdata = '0;
+    while (beat_slots < limit && stream_q.size() != 0) begin
+      stream_slot_t item;
+      item = stream_q.pop_front();
+      tdata[beat_slots*SLOT_W+:SLOT_W] = item.data;
+      tkeep[beat_slots*SLOT_BYTES+:SLOT_BYTES] = '1;
+      tuser[beat_slots] = item.first;
+      tlast = item.last;
+      slot_ids[beat_slots] = item.id;
+      slot_last[beat_slots] = item.last;
+      beat_slots++;
+      if (item.cut) begin
+        abort_next = 1'b1;
+        break;
+      end
+    end
+    tvalid = 1'b1;
+    beat_pending = 1'b1;
+  endtask
+
+  initial begin
+    idle_beat();
+    beat_pending = 1'b0;
+    abort_next = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (tvalid && tready && rst_n) begin
+        starts_in_beat = $countones(tuser[3:0]);
+        if (starts_in_beat > 1) multi_until = longint'(cycle) + starts_in_beat - 1;
+        for (int slot = 0; slot < beat_slots; slot++) begin
+          if (slot_last[slot]) accepted_at[slot_ids[slot]] = longint'(cycle);
+        end
+        beat_pending = 1'b0;
+      end
+      @(negedge clk);
+      if (!beat_pending) build_beat();
+    end
+  end
+
+  // ===========================================================================
+  // Completer, requester and transmitter models
+  // ===========================================================================
+  slot_t  p_slots[$], np_slots[$], cpl_slots[$];
+  logic [15:0] p_stamp, np_stamp, cpl_stamp;
+  int     delivered_p, delivered_np, delivered_cpl;
+  int     freed_count[4];
+  bit     np_in_msg, p_in_msg, cpl_in_msg;
+  longint latency_min, latency_max;
+  int     latency_runs;
+  int     init_requests;
+  int     init_checked;
+  bit     last_reply;
+  int     init_sent_delay;
+  int     sent_countdown;
+  int     count_malformed, count_aborted, count_no_session, count_overdraw;
+  int     count_p_received, count_np_received, count_cpl_received;
+  int     count_start, count_end, count_peer_freed, count_peer_cap;
+  bit     offered_p, offered_np;
+
+  initial begin
+    p_ready = 1'b0;
+    np_ready = 1'b0;
+    cpl_ready = 1'b1;
+    init_sent = 1'b0;
+    sent_countdown = -1;
+    forever begin
+      @(negedge clk);
+      p_ready  = rst_n && rnd(1, 100) <= p_ready_pct;
+      np_ready = rst_n && rnd(1, 100) <= np_ready_pct;
+      init_sent = 1'b0;
+      if (sent_countdown == 0) init_sent = 1'b1;
+      if (sent_countdown >= 0) sent_countdown--;
+    end
+  end
+
+  // Checks a message delivered whole against the head of its expected queue
+  task automatic check_msg(input string klass, ref msg_t exp_q[$], ref slot_t got[$],
+                           input logic [15:0] stamp, input bit stamped);
+    msg_t exp;
+    if (exp_q.size() == 0) begin
+      fail($sformatf("%s message delivered with none expected, header %h", klass, got[0]));
+      return;
+    end
+    exp = exp_q.pop_front();
+    if (got.size() != exp.nslots) begin
+      fail($sformatf("%s message %0d has %0d slots, expected %0d", klass, exp.id, got.size(),
+                     exp.nslots));
+      return;
+    end
+    foreach (got[index]) begin
+      if (got[index] !== exp.slots[index]) begin
+        fail($sformatf("%s message %0d slot %0d is %h, expected %h", klass, exp.id, index,
+                       got[index], exp.slots[index]));
+        return;
+      end
+    end
+    if (stamped && stamp !== exp.stamp) begin
+      fail($sformatf("%s message %0d stamp %0d, expected %0d", klass, exp.id, stamp, exp.stamp));
+    end
+  endtask
+
+  task automatic take_beat(input string klass, input msg_beat_t beat, ref slot_t got[$],
+                           ref bit in_msg, ref msg_t exp_q[$], input bit stamped,
+                           ref logic [15:0] stamp, ref int delivered, input bit credited);
+    if (beat.count == 0 || beat.count > 4) fail($sformatf("%s beat count %0d", klass, beat.count));
+    if (beat.sop == in_msg) fail($sformatf("%s sop %0b inside message %0b", klass, beat.sop, in_msg));
+    if (beat.sop) begin
+      got.delete();
+      stamp = beat.stamp;
+    end
+    for (int slot = 0; slot < int'(beat.count); slot++) got.push_back(beat.slots[slot]);
+    if (credited) begin
+      int index;
+      index = (klass == "P") ? 0 : 2;
+      if (beat.eop) begin
+        freed_count[index]++;
+        freed_count[index+1] += int'(beat.count) - 1;
+      end else begin
+        freed_count[index+1] += int'(beat.count);
+      end
+    end
+    in_msg = !beat.eop;
+    if (beat.eop) begin
+      if (beat.abort) begin
+        if (klass != "CPL") fail($sformatf("abort on the %s stream", klass));
+      end else begin
+        check_msg(klass, exp_q, got, stamp, stamped);
+        delivered++;
+      end
+    end
+  endtask
+
+  // A transaction must be whole at rx_axis before its first beat is offered
+  task automatic check_offer(input string klass, input msg_beat_t beat, ref msg_t exp_q[$]);
+    longint latency;
+    if (!beat.sop || exp_q.size() == 0) return;
+    if (accepted_at[exp_q[0].txn_last] < 0 || accepted_at[exp_q[0].txn_last] >= longint'(cycle))
+    begin
+      fail($sformatf("%s message %0d offered before its transaction is whole", klass,
+                     exp_q[0].id));
+    end
+    latency = longint'(cycle) - accepted_at[exp_q[0].txn_last];
+    if (exp_q[0].txn_first) begin
+      if (latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+      latency_runs++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && cycle > 1) begin
+      if (p_valid && !offered_p) check_offer("P", p_beat, exp_p);
+      if (np_valid && !offered_np) check_offer("NP", np_beat, exp_np);
+      offered_p  = p_valid && !p_ready;
+      offered_np = np_valid && !np_ready;
+      if (p_valid && p_ready) begin
+        take_beat("P", p_beat, p_slots, p_in_msg, exp_p, 1'b0, p_stamp, delivered_p, 1'b1);
+      end
+      if (np_valid && np_ready) begin
+        take_beat("NP", np_beat, np_slots, np_in_msg, exp_np, 1'b1, np_stamp, delivered_np, 1'b1);
+      end
+      if (cpl_valid && cpl_ready) begin
+        take_beat("CPL", cpl_beat, cpl_slots, cpl_in_msg, exp_cpl, 1'b1, cpl_stamp, delivered_cpl,
+                  1'b0);
+      end
+
+      // Transmitter answers an init request
+      if (init_send) begin
+        init_requests++;
+        last_reply = init_reply;
+        sent_countdown = init_sent_delay;
+      end
+
+      // Events
+      count_malformed    += int'(events.malformed);
+      count_aborted      += int'(events.aborted);
+      count_no_session   += int'(events.no_session);
+      count_overdraw     += int'(events.overdraw);
+      count_p_received   += int'(events.p_received);
+      count_np_received  += int'(events.np_received);
+      count_cpl_received += int'(events.cpl_received);
+      count_start        += int'(events.session_start);
+      count_end          += int'(events.session_end);
+      count_peer_freed   += int'(peer_freed_valid);
+      count_peer_cap     += int'(peer_cap_valid);
+
+      // Ready low only while a beat with several starts is taken, or while
+      // completion beats are backed up
+      if (longint'(cycle) > release_cycle + 1 && !tready && !cpl_valid
+          && longint'(cycle) > multi_until) begin
+        fail("rx_axis_tready low without several starts in the beat");
+      end
+    end else if (cycle > 1) begin
+      if (tready || p_valid || np_valid || cpl_valid || init_send || session_up) begin
+        fail("valid or ready high in reset");
+      end
+      p_in_msg = 1'b0;
+      np_in_msg = 1'b0;
+      cpl_in_msg = 1'b0;
+    end
+  end
+
+  bit debug;
+  always @(posedge clk) begin
+    if (debug && rst_n && cycle > 4900 && cycle < 4960) begin
+      $display("DBG %0d up %0b sent %0b rcv %0b pend %0b drain %0b pe %0b npe %0b idle %0b busy %0b tv %0b tr %0b",
+               cycle, session_up, init_sent_flag, init_received, u_dut.u_session.pending_q, draining,
+               u_dut.p_empty, u_dut.np_empty, mgr_idle, busy, tvalid, tready);
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+  int next_id;
+  int credit_freed[4];
+  credit_cnt_t own_freed_last;
+  int open_write[2];   // chunks left of the write being generated per class
+  int open_tag[2];
+  int open_beat[2];
+  int open_beats[2];
+  int open_size[2];
+
+  always @(posedge clk) begin
+    if (rst_n && own_freed_valid) begin
+      credit_freed[0] += int'(12'(own_freed.p_hdr - own_freed_last.p_hdr));
+      credit_freed[1] += int'(12'(own_freed.p_data - own_freed_last.p_data));
+      credit_freed[2] += int'(12'(own_freed.np_hdr - own_freed_last.np_hdr));
+      credit_freed[3] += int'(12'(own_freed.np_data - own_freed_last.np_data));
+      own_freed_last = own_freed;
+    end
+  end
+
+  function automatic bit has_credit(input msg_t msg);
+    int index;
+    index = (msg.slots[0][7:6] == 2'b00) ? 0 : 2;
+    if (msg.slots[0][7:6] inside {2'b10, 2'b11}) return 1'b1;
+    return credit_used[index] + 1 - credit_freed[index] <= ((index == 0) ? RX_P_HDR : RX_NP_HDR)
+        && credit_used[index+1] + msg.nslots - 1 - credit_freed[index+1]
+           <= ((index == 0) ? RX_P_DATA : RX_NP_DATA);
+  endfunction
+
+  task automatic send(ref msg_t msg, input bit respect_credit);
+    if (debug) begin
+      $display("MSG %0d type %h len %0d cut %0d tag %0d beat %0d nbeats %0d last %0b hdr %h", msg.id,
+               msg.slots[0][7:4], msg.nslots, msg.cut, msg.slots[0][15:8], msg.slots[0][35:32],
+               msg.slots[0][40:36], msg.slots[0][41], msg.slots[0]);
+    end
+    if (respect_credit) begin
+      while (!has_credit(msg)) @(posedge clk);
+    end
+    model_take(msg);
+    push_msg(msg);
+    while (stream_q.size() > 48) @(posedge clk);
+  endtask
+
+  function automatic msg_t new_msg(input logic [3:0] mtype, input int nslots);
+    msg_t msg;
+    msg.mtype  = mtype;
+    msg.nslots = nslots;
+    msg.id     = next_id++;
+    msg.cut    = 0;
+    msg.txn_last = msg.id;
+    msg.stamp  = '0;
+    accepted_at[msg.id] = -1;
+    return msg;
+  endfunction
+
+  // One chunk of the write in progress of a class, or a new write
+  function automatic msg_t write_chunk(input int klass);
+    msg_t msg;
+    int beats, per_chunk, data_slots, nslots;
+    bit strobe;
+    logic [3:0] mtype;
+    if (open_write[klass] == 0) begin
+      open_size[klass] = rnd(0, 6);
+      open_beats[klass] = rnd(1, 16);
+      open_beat[klass] = 0;
+      open_tag[klass] = (klass == 0) ? 0 : rnd(0, 63);
+      per_chunk = int'(chunk_beats(3'(open_size[klass])));
+      open_write[klass] = (open_beats[klass] + per_chunk - 1) / per_chunk;
+      mtype = (klass == 0) ? MSG_P_WR : MSG_NP_WR;
+    end else begin
+      mtype = (klass == 0) ? MSG_P_DATA : MSG_NP_DATA;
+    end
+    per_chunk = int'(chunk_beats(3'(open_size[klass])));
+    beats = open_beats[klass] - open_beat[klass];
+    if (beats > per_chunk) beats = per_chunk;
+    data_slots = beats * int'(pyl_tl_pkg::beat_slots(3'(open_size[klass])));
+    strobe = rnd(0, 3) == 0;
+    nslots = 1 + int'(strobe) + data_slots;
+    msg = new_msg(mtype, nslots);
+    msg.slots[0] = make_hdr(mtype, nslots, open_tag[klass], open_beat[klass], beats,
+                            open_write[klass] == 1, 3'(open_size[klass]), 2'd1);
+    msg.slots[0][42] = strobe;
+    if (mtype inside {MSG_P_DATA, MSG_NP_DATA}) msg.slots[0][127:48] = '0;
+    fill_data(msg);
+    open_beat[klass] += beats;
+    open_write[klass]--;
+    return msg;
+  endfunction
+
+  // Random legal and illegal messages
+  task automatic random_traffic(input int count, input int error_pct);
+    for (int index = 0; index < count; index++) begin
+      msg_t msg;
+      int pick;
+      pick = rnd(1, 100);
+      if (pick <= 30) begin
+        msg = write_chunk(0);
+      end else if (pick <= 45) begin
+        msg = write_chunk(1);
+      end else if (pick <= 60) begin
+        msg = new_msg(MSG_NP_RD, 1);
+        msg.slots[0] = make_hdr(MSG_NP_RD, 1, rnd(0, 63), 0, 0, 1'b0, 3'(rnd(0, 6)), 2'(rnd(0, 2)));
+        if (open_write[1] != 0) begin
+          msg = write_chunk(1);
+        end
+      end else if (pick <= 70) begin
+        msg = new_msg(MSG_CPL_WR, 1);
+        msg.slots[0] = make_hdr(MSG_CPL_WR, 1, rnd(0, 63), 0, 0, 1'b1, 3'd0, 2'd0);
+      end else if (pick <= 88) begin
+        int beats;
+        beats = rnd(1, 8);
+        msg = new_msg(MSG_CPL_RD, 1 + beats);
+        msg.slots[0] = make_hdr(MSG_CPL_RD, 1 + beats, rnd(0, 63), 0, beats, 1'b1, 3'd0, 2'd0);
+        fill_data(msg);
+      end else if (pick <= 92) begin
+        msg = new_msg(MSG_CREDIT, 1);
+        msg.slots[0] = make_hdr(MSG_CREDIT, 1, 0, 0, 0, 1'b0, 3'd0, 2'd0);
+      end else begin
+        msg = write_chunk(0);
+      end
+
+      // Errors
+      if (rnd(1, 100) <= error_pct) begin
+        int kind;
+        kind = rnd(0, 4);
+        if (kind == 0 && msg.nslots > 1) begin
+          msg.cut = rnd(1, msg.nslots - 1);
+        end else if (kind == 1) begin
+          msg.slots[0][7:4] = 4'(3'(rnd(0, 3)) == 0 ? 2 : (rnd(0, 1) ? 7 : 4'hE));
+        end else if (kind == 2 && msg.mtype inside {MSG_P_WR, MSG_NP_WR, MSG_NP_RD}) begin
+          msg.slots[0][54:52] = 3'd7;
+        end else if (kind == 3 && msg.mtype inside {MSG_P_DATA, MSG_NP_DATA}) begin
+          msg.slots[0][35:32] = msg.slots[0][35:32] + 4'd1;
+        end else if (kind == 4 && msg.mtype == MSG_CPL_WR) begin
+          msg.slots[0][7:4] = MSG_NP_RD;
+          msg.slots[0][54:52] = 3'd0;
+          msg.slots[0][56:55] = 2'd3;
+        end
+      end
+      send(msg, 1'b1);
+    end
+  endtask
+
+  // ===========================================================================
+  // Session helpers
+  // ===========================================================================
+  task automatic send_init(input bit reply);
+    msg_t msg;
+    msg = new_msg(MSG_INIT, 1);
+    msg.slots[0] = '0;
+    msg.slots[0][7:4] = MSG_INIT;
+    msg.slots[0][8] = reply;
+    msg.slots[0][23:16] = 8'(RX_P_HDR);
+    msg.slots[0][39:24] = 16'(RX_P_DATA);
+    msg.slots[0][47:40] = 8'(RX_NP_HDR);
+    msg.slots[0][63:48] = 16'(RX_NP_DATA);
+    send(msg, 1'b0);
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    int quiet;
+    quiet = 0;
+    while (quiet < 20) begin
+      @(posedge clk);
+      if (stream_q.size() == 0 && !tvalid && !busy && !abort_next) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  // Counts from the last init request checked, so a request that came while
+  // the bench waited is still seen. Credits restart with this end's init.
+  task automatic expect_init(input bit reply, input int limit);
+    repeat (limit) begin
+      if (init_requests != init_checked) break;
+      @(posedge clk);
+    end
+    if (init_requests == init_checked) fail($sformatf("no init request within %0d cycles", limit));
+    else if (init_requests != init_checked + 1) fail("more than one init request");
+    else if (last_reply != reply) fail($sformatf("init request with REPLY %0b", last_reply));
+    init_checked = init_requests;
+    wait_cycles(init_sent_delay + 3);
+    foreach (credit_used[index]) begin
+      credit_used[index] = 0;
+      credit_freed[index] = 0;
+      freed_count[index] = 0;
+    end
+    own_freed_last = own_freed;
+    if (own_freed != '0) fail("own_freed not restarted at the init");
+  endtask
+
+  task automatic expect_no_init(input int cycles);
+    wait_cycles(cycles);
+    if (init_requests != init_checked) fail("init requested when none was due");
+    init_checked = init_requests;
+  endtask
+
+  task automatic expect_state(input bit up, input bit sent, input bit received);
+    wait_cycles(4);
+    if (session_up !== up || init_sent_flag !== sent || init_received !== received) begin
+      fail($sformatf("session %0b INIT_SENT %0b INIT_RECEIVED %0b, expected %0b %0b %0b",
+                     session_up, init_sent_flag, init_received, up, sent, received));
+    end
+  endtask
+
+  task automatic bring_up();
+    expect_init(1'b0, 40);
+    expect_state(1'b0, 1'b1, 1'b0);
+    send_init(1'b0);
+    wait_quiet();
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_n = 1'b0;
+    wait_cycles(cycles);
+    @(negedge clk);
+    rst_n = 1'b1;
+    release_cycle = longint'(cycle);
+    foreach (credit_used[index]) begin
+      credit_used[index] = 0;
+      credit_freed[index] = 0;
+    end
+    own_freed_last = '0;
+    model_p_count = '0;
+  endtask
+
+  function automatic void clear_model();
+    exp_p.delete();
+    exp_np.delete();
+    exp_cpl.delete();
+    pend[0].delete();
+    pend[1].delete();
+    model_write[0].valid = 1'b0;
+    model_write[1].valid = 1'b0;
+    open_write[0] = 0;
+    open_write[1] = 0;
+  endfunction
+
+  task automatic final_checks(input bit exact_counts);
+    wait_quiet();
+    if (exp_p.size() != 0) fail($sformatf("%0d P messages not delivered", exp_p.size()));
+    if (exp_np.size() != 0) fail($sformatf("%0d NP messages not delivered", exp_np.size()));
+    if (exp_cpl.size() != 0) fail($sformatf("%0d completions not delivered", exp_cpl.size()));
+    if (count_overdraw != 0) fail($sformatf("%0d overdraws with credits respected", count_overdraw));
+    if (12'(freed_count[0]) != own_freed.p_hdr || 12'(freed_count[1]) != own_freed.p_data
+        || 12'(freed_count[2]) != own_freed.np_hdr || 12'(freed_count[3]) != own_freed.np_data) begin
+      fail($sformatf("own_freed %p, completer took %p", own_freed, freed_count));
+    end
+    if (count_peer_freed != exp_credit) begin
+      fail($sformatf("%0d peer_freed pulses, %0d credit updates in session", count_peer_freed,
+                     exp_credit));
+    end
+    if (exp_credit != 0 && (peer_freed.p_hdr != 12'(last_credit_value[0])
+        || peer_freed.p_data != 12'(last_credit_value[1])
+        || peer_freed.np_hdr != 12'(last_credit_value[2])
+        || peer_freed.np_data != 12'(last_credit_value[3]))) begin
+      fail("peer_freed differs from the last credit update");
+    end
+    if (exact_counts) begin
+      if (count_malformed != exp_malformed) begin
+        fail($sformatf("MALFORMED %0d, expected %0d", count_malformed, exp_malformed));
+      end
+      if (count_aborted != exp_aborted) begin
+        fail($sformatf("ABORTED %0d, expected %0d", count_aborted, exp_aborted));
+      end
+      if (count_no_session != exp_no_session) begin
+        fail($sformatf("NO_SESSION %0d, expected %0d", count_no_session, exp_no_session));
+      end
+    end else begin
+      // Two drops in one cycle count once
+      if (count_malformed > exp_malformed || count_malformed == 0 && exp_malformed != 0) begin
+        fail($sformatf("MALFORMED %0d, expected up to %0d", count_malformed, exp_malformed));
+      end
+      if (count_aborted > exp_aborted || count_aborted == 0 && exp_aborted != 0) begin
+        fail($sformatf("ABORTED %0d, expected up to %0d", count_aborted, exp_aborted));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  // Random legal and illegal traffic with random completer readiness
+  task automatic test_random(input int error_pct);
+    bring_up();
+    random_traffic(n_msgs, error_pct);
+    final_checks(1'b0);
+    $display("MEASURE %s latency min %0d max %0d over %0d requests", test_name, latency_min,
+             latency_max, latency_runs);
+    $display("INFO %s: %0d P, %0d NP, %0d CPL delivered, %0d malformed, %0d aborted", test_name,
+             delivered_p, delivered_np, delivered_cpl, count_malformed, count_aborted);
+  endtask
+
+  // Requests one at a time into empty queues, with the completer ready
+  task automatic test_latency();
+    p_ready_pct = 100;
+    np_ready_pct = 100;
+    idle_pct = 0;
+    bring_up();
+    for (int index = 0; index < 20; index++) begin
+      msg_t msg;
+      msg = new_msg(MSG_NP_RD, 1);
+      msg.slots[0] = make_hdr(MSG_NP_RD, 1, index, 0, 0, 1'b0, 3'd6, 2'd1);
+      send(msg, 1'b1);
+      wait_quiet();
+      open_write[0] = 0;
+      msg = write_chunk(0);
+      while (open_write[0] != 0) begin
+        send(msg, 1'b1);
+        msg = write_chunk(0);
+      end
+      send(msg, 1'b1);
+      wait_quiet();
+    end
+    final_checks(1'b1);
+    $display("MEASURE %s latency min %0d max %0d over %0d requests", test_name, latency_min,
+             latency_max, latency_runs);
+    if (latency_max > 2) fail($sformatf("latency %0d above 2 cycles", latency_max));
+  endtask
+
+  // Section 8.1 step by step
+  task automatic test_session();
+    msg_t msg;
+    bring_up();
+    if (count_start != 1) fail("no session start event");
+
+    // Peer restart while up: end, then a reply
+    send_init(1'b0);
+    wait_quiet();
+    if (count_end != 1) fail("no session end on the peer's restart");
+    model_session_end();
+    expect_init(1'b1, 40);
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
+    random_traffic(200, 0);
+    wait_quiet();
+
+    // Reply while up: end, both flags clear, a new init with REPLY 0
+    send_init(1'b1);
+    wait_quiet();
+    model_session_end();
+    expect_init(1'b0, 40);
+    expect_state(1'b0, 1'b1, 1'b0);
+
+    // Requests, completions and credit updates outside a session
+    msg = new_msg(MSG_NP_RD, 1);
+    msg.slots[0] = make_hdr(MSG_NP_RD, 1, 3, 0, 0, 1'b0, 3'd2, 2'd1);
+    send(msg, 1'b0);
+    msg = new_msg(MSG_CPL_WR, 1);
+    msg.slots[0] = make_hdr(MSG_CPL_WR, 1, 3, 0, 0, 1'b1, 3'd0, 2'd0);
+    send(msg, 1'b0);
+    open_write[0] = 0;
+    msg = write_chunk(0);
+    send(msg, 1'b0);
+    open_write[0] = 0;
+    msg = new_msg(MSG_CREDIT, 1);
+    msg.slots[0] = make_hdr(MSG_CREDIT, 1, 0, 0, 0, 1'b0, 3'd0, 2'd0);
+    send(msg, 1'b0);
+    wait_quiet();
+
+    // A reply while down brings the session up
+    send_init(1'b1);
+    wait_quiet();
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
+    expect_no_init(20);
+
+    // Link down: end, nothing sent until the link is back
+    @(negedge clk);
+    link_up = 1'b0;
+    wait_quiet();
+    model_session_end();
+    expect_state(1'b0, 1'b0, 1'b0);
+    expect_no_init(60);
+    @(negedge clk);
+    link_up = 1'b1;
+    bring_up();
+
+    // Enable cleared and set again
+    @(negedge clk);
+    enable = 1'b0;
+    wait_quiet();
+    model_session_end();
+    expect_state(1'b0, 1'b0, 1'b0);
+    expect_no_init(60);
+    @(negedge clk);
+    enable = 1'b1;
+    bring_up();
+    random_traffic(200, 0);
+    final_checks(1'b1);
+    if (count_end != 4 || count_start != 5) begin
+      fail($sformatf("%0d session starts and %0d ends, expected 5 and 4", count_start, count_end));
+    end
+  endtask
+
+  // Session end with queues held: whole posted writes stay, the rest goes,
+  // and init waits for the manager port
+  task automatic test_drain();
+    msg_t msg;
+    int kept;
+    bring_up();
+    p_ready_pct = 0;
+    np_ready_pct = 0;
+    for (int index = 0; index < 3; index++) begin
+      msg = new_msg(MSG_NP_RD, 1);
+      msg.slots[0] = make_hdr(MSG_NP_RD, 1, index, 0, 0, 1'b0, 3'd2, 2'd1);
+      send(msg, 1'b1);
+    end
+    open_write[0] = 0;
+    do begin
+      msg = write_chunk(0);
+      send(msg, 1'b1);
+    end while (open_write[0] != 0);
+    open_write[1] = 0;
+    do begin
+      msg = write_chunk(1);
+      send(msg, 1'b1);
+    end while (open_write[1] != 0);
+
+    // A partial posted write at the tail
+    do begin
+      open_write[0] = 0;
+      msg = write_chunk(0);
+    end while (open_write[0] == 0);
+    send(msg, 1'b1);
+    wait_quiet();
+    mgr_idle = 1'b0;
+    send_init(1'b0);
+    wait_quiet();
+    model_session_end();
+
+    // The NP read offered before the end still goes, the rest of NP is dropped
+    kept = exp_np.size();
+    while (exp_np.size() > 1) void'(exp_np.pop_back());
+    expect_no_init(50);
+    if (!draining) fail("DRAINING clear while the queues hold requests");
+    p_ready_pct = 100;
+    np_ready_pct = 100;
+    wait_quiet();
+    if (kept < 2) fail("drain test queued too little");
+    expect_no_init(30);
+    mgr_idle = 1'b1;
+    expect_init(1'b1, 40);
+    if (draining) fail("DRAINING set after the init request");
+    final_checks(1'b1);
+  endtask
+
+  // Overdraw: requests beyond the queue while the completer is stalled
+  task automatic test_overdraw();
+    msg_t msg;
+    bring_up();
+    p_ready_pct = 0;
+    np_ready_pct = 0;
+    for (int index = 0; index < RX_P_HDR + 3; index++) begin
+      msg = new_msg(MSG_P_WR, 2);
+      msg.slots[0] = make_hdr(MSG_P_WR, 2, 0, 0, 1, 1'b1, 3'd2, 2'd1);
+      fill_data(msg);
+      if (index < RX_P_HDR) model_take(msg);
+      push_msg(msg);
+    end
+    for (int index = 0; index < RX_NP_DATA / 8 + 2; index++) begin
+      msg = new_msg(MSG_NP_WR, 9);
+      msg.slots[0] = make_hdr(MSG_NP_WR, 9, index, 0, 2, 1'b1, 3'd6, 2'd1);
+      fill_data(msg);
+      if (index < RX_NP_DATA / 8) model_take(msg);
+      push_msg(msg);
+    end
+    wait_quiet();
+    if (count_overdraw != 5) fail($sformatf("OVERDRAW %0d, expected 5", count_overdraw));
+    count_overdraw = 0;
+    p_ready_pct = 100;
+    np_ready_pct = 100;
+    final_checks(1'b1);
+  endtask
+
+  // Reset in mid-traffic with a beat waiting in the first cycle after reset
+  task automatic test_reset();
+    bring_up();
+    fork
+      random_traffic(n_msgs, 5);
+    join_none
+    wait_cycles(rnd(300, 600));
+    disable fork;
+    @(negedge clk);
+    rst_n = 1'b0;
+    stream_q.delete();
+    abort_next = 1'b0;
+    clear_model();
+    model_session_end();
+    wait_cycles(3);
+
+    // Peer's init held at rx_axis from the last cycle of reset
+    @(negedge clk);
+    tdata = '0;
+    tdata[7:4] = MSG_INIT;
+    tdata[23:16] = 8'(RX_P_HDR);
+    tkeep = '0;
+    tkeep[SLOT_BYTES-1:0] = '1;
+    tuser = 5'b00001;
+    tlast = 1'b1;
+    tvalid = 1'b1;
+    beat_slots = 0;
+    beat_pending = 1'b1;
+    foreach (credit_used[index]) begin
+      credit_used[index] = 0;
+      credit_freed[index] = 0;
+    end
+    own_freed_last = '0;
+    model_p_count = '0;
+    freed_count = '{default: 0};
+    rst_n = 1'b1;
+    release_cycle = longint'(cycle);
+    @(posedge clk);
+    if (tready) fail("rx_axis_tready high in the cycle reset ends");
+    wait_cycles(2);
+    if (beat_pending) fail("beat held at reset release not taken in the second cycle");
+    expect_init(1'b1, 40);
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
+    random_traffic(n_msgs / 2, 5);
+    final_checks(1'b0);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tl_rx";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("n=%d", n_msgs)) n_msgs = 2000;
+    if (!$value$plusargs("p_ready=%d", p_ready_pct)) p_ready_pct = 70;
+    if (!$value$plusargs("np_ready=%d", np_ready_pct)) np_ready_pct = 70;
+    if (!$value$plusargs("full=%d", full_beat_pct)) full_beat_pct = 70;
+    if (!$value$plusargs("idle=%d", idle_pct)) idle_pct = 10;
+    void'($urandom(seed));
+    debug = $test$plusargs("debug");
+    u_watchdog.set_limit(400000);
+    errors = 0;
+    next_id = 0;
+    latency_min = 1000;
+    latency_max = 0;
+    multi_until = 0;
+    init_sent_delay = 3;
+    model_session = 1'b0;
+    model_p_count = '0;
+    link_up = 1'b1;
+    enable = 1'b1;
+    mgr_idle = 1'b1;
+    clear_model();
+    rst_n = 1'b0;
+    do_reset(5);
+
+    if (test_name == "rx_random" || test_name == "rx_random_2") test_random(0);
+    else if (test_name == "rx_errors" || test_name == "rx_errors_2") test_random(15);
+    else if (test_name == "rx_latency") test_latency();
+    else if (test_name == "rx_session") test_session();
+    else if (test_name == "rx_drain") test_drain();
+    else if (test_name == "rx_overdraw") test_overdraw();
+    else if (test_name == "rx_reset") test_reset();
+    else fail("unknown test");
+
+    if (errors == 0) $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule
