@@ -559,7 +559,7 @@ module tb_tl_rx;
 
   bit debug;
   always @(posedge clk) begin
-    if (debug && rst_n && cycle > 4900 && cycle < 4960) begin
+    if (debug && rst_n) begin
       $display("DBG %0d up %0b sent %0b rcv %0b pend %0b drain %0b pe %0b npe %0b idle %0b busy %0b tv %0b tr %0b",
                cycle, session_up, init_sent_flag, init_received, u_dut.u_session.pending_q, draining,
                u_dut.p_empty, u_dut.np_empty, mgr_idle, busy, tvalid, tready);
@@ -743,6 +743,17 @@ module tb_tl_rx;
 
   // Counts from the last init request checked, so a request that came while
   // the bench waited is still seen. Credits restart with this end's init.
+  // The stream is sent while the completer may hold the queues
+  task automatic wait_stream();
+    int quiet;
+    quiet = 0;
+    while (quiet < 20) begin
+      @(posedge clk);
+      if (stream_q.size() == 0 && !tvalid && !abort_next) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
   task automatic expect_init(input bit reply, input int limit);
     repeat (limit) begin
       if (init_requests != init_checked) break;
@@ -998,10 +1009,10 @@ module tb_tl_rx;
       msg = write_chunk(0);
     end while (open_write[0] == 0);
     send(msg, 1'b1);
-    wait_quiet();
+    wait_stream();
     mgr_idle = 1'b0;
     send_init(1'b0);
-    wait_quiet();
+    wait_stream();
     model_session_end();
 
     // The NP read offered before the end still goes, the rest of NP is dropped
@@ -1011,7 +1022,9 @@ module tb_tl_rx;
     if (!draining) fail("DRAINING clear while the queues hold requests");
     p_ready_pct = 100;
     np_ready_pct = 100;
-    wait_quiet();
+    wait_stream();
+    wait_cycles(20);
+    if (p_valid || np_valid) fail("receive queues not drained");
     if (kept < 2) fail("drain test queued too little");
     expect_no_init(30);
     mgr_idle = 1'b1;
@@ -1040,7 +1053,7 @@ module tb_tl_rx;
       if (index < RX_NP_DATA / 8) model_take(msg);
       push_msg(msg);
     end
-    wait_quiet();
+    wait_stream();
     if (count_overdraw != 5) fail($sformatf("OVERDRAW %0d, expected 5", count_overdraw));
     count_overdraw = 0;
     p_ready_pct = 100;
