@@ -35,25 +35,25 @@ module pyl_tl_regs
   // ===========================================================================
   localparam int unsigned WORD_W = APB_ADDR_W - 2;
 
-  localparam logic [WORD_W-1:0] W_ID          = 10'h000;
-  localparam logic [WORD_W-1:0] W_CTRL        = 10'h001;
-  localparam logic [WORD_W-1:0] W_STATUS      = 10'h002;
-  localparam logic [WORD_W-1:0] W_IRQ_STATUS  = 10'h003;
-  localparam logic [WORD_W-1:0] W_IRQ_ENABLE  = 10'h004;
+  localparam logic [WORD_W-1:0] W_ID = 10'h000;
+  localparam logic [WORD_W-1:0] W_CTRL = 10'h001;
+  localparam logic [WORD_W-1:0] W_STATUS = 10'h002;
+  localparam logic [WORD_W-1:0] W_IRQ_STATUS = 10'h003;
+  localparam logic [WORD_W-1:0] W_IRQ_ENABLE = 10'h004;
   localparam logic [WORD_W-1:0] W_CPL_TIMEOUT = 10'h005;
-  localparam logic [WORD_W-1:0] W_COUNTER     = 10'h040;
+  localparam logic [WORD_W-1:0] W_COUNTER = 10'h040;
 
   localparam logic [31:0] ID_VALUE = 32'h504c_5401;
   localparam int unsigned COUNTERS = 19;
-  localparam int unsigned IRQS     = 6;
+  localparam int unsigned IRQS = 6;
 
   // Interrupt sources
-  localparam int unsigned IRQ_SESSION_UP  = 0;
+  localparam int unsigned IRQ_SESSION_UP = 0;
   localparam int unsigned IRQ_SESSION_END = 1;
-  localparam int unsigned IRQ_TIMEOUT     = 2;
-  localparam int unsigned IRQ_P_FAILED    = 3;
-  localparam int unsigned IRQ_PROTO_ERR   = 4;
-  localparam int unsigned IRQ_P_LOST      = 5;
+  localparam int unsigned IRQ_TIMEOUT = 2;
+  localparam int unsigned IRQ_P_FAILED = 3;
+  localparam int unsigned IRQ_PROTO_ERR = 4;
+  localparam int unsigned IRQ_P_LOST = 5;
 
   // Counter of the lost posted messages, which adds a count
   localparam int unsigned C_P_LOST = 15;
@@ -61,21 +61,21 @@ module pyl_tl_regs
   // ===========================================================================
   // Registers
   // ===========================================================================
-  logic                    decoded_q;
-  logic                    decoded_d;
-  logic                    enable_q;
-  logic                    enable_d;
-  logic [   TIMEOUT_W-1:0] timeout_q;
-  logic [   TIMEOUT_W-1:0] timeout_d;
-  logic [        IRQS-1:0] irq_status_q;
-  logic [        IRQS-1:0] irq_status_d;
-  logic [        IRQS-1:0] irq_enable_q;
-  logic [        IRQS-1:0] irq_enable_d;
-  logic                    irq_q;
-  logic [   COUNTER_W-1:0] counter_q     [COUNTERS];
-  logic [   COUNTER_W-1:0] counter_d     [COUNTERS];
-  logic [  APB_DATA_W-1:0] rdata_q;
-  logic                    slverr_q;
+  logic                  decoded_q;
+  logic                  decoded_d;
+  logic                  enable_q;
+  logic                  enable_d;
+  logic [ TIMEOUT_W-1:0] timeout_q;
+  logic [ TIMEOUT_W-1:0] timeout_d;
+  logic [      IRQS-1:0] irq_status_q;
+  logic [      IRQS-1:0] irq_status_d;
+  logic [      IRQS-1:0] irq_enable_q;
+  logic [      IRQS-1:0] irq_enable_d;
+  logic                  irq_q;
+  logic [ COUNTER_W-1:0] counter_q     [COUNTERS];
+  logic [ COUNTER_W-1:0] counter_d     [COUNTERS];
+  logic [APB_DATA_W-1:0] rdata_q;
+  logic                  slverr_q;
 
   // ===========================================================================
   // Access decode
@@ -254,9 +254,9 @@ module pyl_tl_regs
   assign irq_o     = irq_q;
 
   // A decode left by a dropped PSEL must clear before the clock stops
-  assign busy_o = decoded_q;
+  assign busy_o    = decoded_q;
 
-  assign cfg_o = '{enable: enable_q, cpl_timeout: timeout_q};
+  assign cfg_o     = '{enable: enable_q, cpl_timeout: timeout_q};
 
   // ===========================================================================
   // Assertions

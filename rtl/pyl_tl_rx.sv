@@ -49,11 +49,11 @@ module pyl_tl_rx
     output credit_cnt_t own_freed_o,
 
     // Status and events
-    output logic         init_sent_flag_o,
-    output logic         init_received_o,
-    output logic         draining_o,
-    output rx_events_t   events_o,
-    output logic         busy_o
+    output logic       init_sent_flag_o,
+    output logic       init_received_o,
+    output logic       draining_o,
+    output rx_events_t events_o,
+    output logic       busy_o
 );
 
   `include "pyl_assert.svh"
@@ -63,47 +63,47 @@ module pyl_tl_rx
   // ===========================================================================
   // Nets
   // ===========================================================================
-  logic  [SLOT_CNT_W-1:0] p_wr_count;
-  logic  [SLOT_CNT_W-1:0] p_tail_count;
-  slot_t [BEAT_SLOTS-1:0] p_wr_slots;
-  logic                   p_tail_end;
-  logic                   p_tail_drop;
-  logic                   p_txn_drop;
-  logic                   p_head_push;
-  logic                   p_head_end;
-  logic                   p_head_txn_end;
-  logic                   p_head_room;
-  logic                   p_freed_hdr;
-  logic  [SLOT_CNT_W-1:0] p_freed_data;
-  logic                   p_empty;
-  logic                   p_busy;
+  logic        [SLOT_CNT_W-1:0] p_wr_count;
+  logic        [SLOT_CNT_W-1:0] p_tail_count;
+  slot_t       [BEAT_SLOTS-1:0] p_wr_slots;
+  logic                         p_tail_end;
+  logic                         p_tail_drop;
+  logic                         p_txn_drop;
+  logic                         p_head_push;
+  logic                         p_head_end;
+  logic                         p_head_txn_end;
+  logic                         p_head_room;
+  logic                         p_freed_hdr;
+  logic        [SLOT_CNT_W-1:0] p_freed_data;
+  logic                         p_empty;
+  logic                         p_busy;
 
-  logic  [SLOT_CNT_W-1:0] np_wr_count;
-  logic  [SLOT_CNT_W-1:0] np_tail_count;
-  slot_t [BEAT_SLOTS-1:0] np_wr_slots;
-  logic                   np_tail_end;
-  logic                   np_tail_drop;
-  logic                   np_txn_drop;
-  logic                   np_head_push;
-  logic                   np_head_end;
-  logic                   np_head_txn_end;
-  logic                   np_head_room;
-  logic                   np_freed_hdr;
-  logic  [SLOT_CNT_W-1:0] np_freed_data;
-  logic                   np_empty;
-  logic                   np_busy;
+  logic        [SLOT_CNT_W-1:0] np_wr_count;
+  logic        [SLOT_CNT_W-1:0] np_tail_count;
+  slot_t       [BEAT_SLOTS-1:0] np_wr_slots;
+  logic                         np_tail_end;
+  logic                         np_tail_drop;
+  logic                         np_txn_drop;
+  logic                         np_head_push;
+  logic                         np_head_end;
+  logic                         np_head_txn_end;
+  logic                         np_head_room;
+  logic                         np_freed_hdr;
+  logic        [SLOT_CNT_W-1:0] np_freed_data;
+  logic                         np_empty;
+  logic                         np_busy;
 
-  logic  [     LEN_W-1:0] head_len;
-  logic  [   STAMP_W-1:0] head_stamp;
-  logic                   init_valid;
-  init_hdr_t              init_hdr;
-  logic                   credit_valid;
-  credit_hdr_t            credit_hdr;
-  logic                   session_up;
-  logic                   session_end;
-  logic                   session_start;
-  logic                   parser_busy;
-  logic                   session_busy;
+  logic        [     LEN_W-1:0] head_len;
+  logic        [   STAMP_W-1:0] head_stamp;
+  logic                         init_valid;
+  init_hdr_t                    init_hdr;
+  logic                         credit_valid;
+  credit_hdr_t                  credit_hdr;
+  logic                         session_up;
+  logic                         session_end;
+  logic                         session_start;
+  logic                         parser_busy;
+  logic                         session_busy;
 
   // ===========================================================================
   // Parser
@@ -261,7 +261,7 @@ module pyl_tl_rx
   assign events_o.session_start = session_start;
   assign events_o.session_end   = session_end;
 
-  assign busy_o = parser_busy || p_busy || np_busy || session_busy;
+  assign busy_o                 = parser_busy || p_busy || np_busy || session_busy;
 
   // ===========================================================================
   // Assertions

@@ -209,7 +209,7 @@ module pyl_tl_rx_parser
   // Write in progress after the tail's commit
   write_t p_write_tail;
   write_t np_write_tail;
-  logic tail_p_done;
+  logic   tail_p_done;
 
   always_comb begin
     p_write_tail  = p_write_q;
@@ -258,28 +258,28 @@ module pyl_tl_rx_parser
   logic accept;
   logic [4:0] head_next_beat;
 
-  assign hdr_slot   = cur_slots[head_pos[1:0]];
-  assign hdr        = hdr_common_t'(hdr_slot[$bits(hdr_common_t)-1:0]);
-  assign req        = req_hdr_t'(hdr_slot);
-  assign head_len   = LEN_W'(hdr.len) + 1'b1;
+  assign hdr_slot = cur_slots[head_pos[1:0]];
+  assign hdr = hdr_common_t'(hdr_slot[$bits(hdr_common_t)-1:0]);
+  assign req = req_hdr_t'(hdr_slot);
+  assign head_len = LEN_W'(hdr.len) + 1'b1;
   assign head_slots = next_pos - head_pos;
-  assign head_fits  = LEN_W'(head_slots) >= head_len;
-  assign head_cut   = has_head && !head_fits && more;
-  assign head_cont  = has_head && !head_fits && !more;
-  assign head_take  = head_fits ? pos_t'(head_len) : head_slots;
+  assign head_fits = LEN_W'(head_slots) >= head_len;
+  assign head_cut = has_head && !head_fits && more;
+  assign head_cont = has_head && !head_fits && !more;
+  assign head_take = head_fits ? pos_t'(head_len) : head_slots;
 
-  assign is_p_wr    = hdr.mtype == MSG_P_WR;
-  assign is_p_data  = hdr.mtype == MSG_P_DATA;
-  assign is_np_wr   = hdr.mtype == MSG_NP_WR;
+  assign is_p_wr = hdr.mtype == MSG_P_WR;
+  assign is_p_data = hdr.mtype == MSG_P_DATA;
+  assign is_np_wr = hdr.mtype == MSG_NP_WR;
   assign is_np_data = hdr.mtype == MSG_NP_DATA;
-  assign is_np_rd   = hdr.mtype == MSG_NP_RD;
-  assign is_cpl_wr  = hdr.mtype == MSG_CPL_WR;
-  assign is_cpl_rd  = hdr.mtype == MSG_CPL_RD;
-  assign is_init    = hdr.mtype == MSG_INIT;
-  assign is_credit  = hdr.mtype == MSG_CREDIT;
-  assign is_p       = is_p_wr || is_p_data;
-  assign is_np      = is_np_wr || is_np_data || is_np_rd;
-  assign is_cpl     = is_cpl_wr || is_cpl_rd;
+  assign is_np_rd = hdr.mtype == MSG_NP_RD;
+  assign is_cpl_wr = hdr.mtype == MSG_CPL_WR;
+  assign is_cpl_rd = hdr.mtype == MSG_CPL_RD;
+  assign is_init = hdr.mtype == MSG_INIT;
+  assign is_credit = hdr.mtype == MSG_CREDIT;
+  assign is_p = is_p_wr || is_p_data;
+  assign is_np = is_np_wr || is_np_data || is_np_rd;
+  assign is_cpl = is_cpl_wr || is_cpl_rd;
   assign is_request = is_p_wr || is_np_wr || is_np_rd;
 
   assign bad_type = !(is_p || is_np || is_cpl || is_init || is_credit);
@@ -295,10 +295,10 @@ module pyl_tl_rx_parser
   // A new request of a class ends that class's incomplete write, which is
   // dropped whole. A read between the chunks of a non-posted write is taken
   // the same way, because it would otherwise publish the partial write.
-  assign p_txn_drop  = has_head && is_p_wr && p_write_tail.valid;
+  assign p_txn_drop = has_head && is_p_wr && p_write_tail.valid;
   assign np_txn_drop = has_head && (is_np_wr || is_np_rd) && np_write_tail.valid;
 
-  assign head_txn_end   = is_np_rd || hdr.last;
+  assign head_txn_end = is_np_rd || hdr.last;
   assign head_next_beat = 5'(hdr.beat) + hdr.nbeats;
 
   assign no_session = has_head && !malformed && (is_p || is_np || is_cpl) && !session_up_i;
@@ -306,7 +306,7 @@ module pyl_tl_rx_parser
       && ((is_p && !p_head_room_i) || (is_np && !np_head_room_i));
   assign accept = has_head && !malformed && !no_session && !overdraw;
 
-  assign head_len_o   = head_len;
+  assign head_len_o = head_len;
   assign head_stamp_o = p_count_q + STAMP_W'(tail_p_done);
 
   // ===========================================================================
@@ -496,27 +496,27 @@ module pyl_tl_rx_parser
         hold_start_q <= cur_start;
         hold_kept_q  <= cur_kept;
       end
-      open_valid_q   <= open_valid_d;
-      open_class_q   <= open_class_d;
-      open_drop_q    <= open_drop_d;
-      open_left_q    <= open_left_d;
-      open_write_q   <= open_write_d;
-      open_last_q    <= open_last_d;
-      open_tag_q     <= open_tag_d;
-      open_next_q    <= open_next_d;
-      p_write_q      <= p_write_d;
-      np_write_q     <= np_write_d;
-      p_count_q      <= p_count_d;
-      cpl_wr_q       <= cpl_wr_q + CPL_PTR_W'(push_count);
-      cpl_rd_q       <= cpl_rd_q + CPL_PTR_W'(cpl_pop);
-      cpl_used_q     <= cpl_used_d;
+      open_valid_q <= open_valid_d;
+      open_class_q <= open_class_d;
+      open_drop_q <= open_drop_d;
+      open_left_q <= open_left_d;
+      open_write_q <= open_write_d;
+      open_last_q <= open_last_d;
+      open_tag_q <= open_tag_d;
+      open_next_q <= open_next_d;
+      p_write_q <= p_write_d;
+      np_write_q <= np_write_d;
+      p_count_q <= p_count_d;
+      cpl_wr_q <= cpl_wr_q + CPL_PTR_W'(push_count);
+      cpl_rd_q <= cpl_rd_q + CPL_PTR_W'(cpl_pop);
+      cpl_used_q <= cpl_used_d;
       p_received_q   <= (open_live && open_class_q == OPEN_P && tail_end) || (accept && is_p && head_fits);
       np_received_q  <= (open_live && open_class_q == OPEN_NP && tail_end) || (accept && is_np && head_fits);
       cpl_received_q <= cpl_pop && cpl_beat_o.eop && !cpl_beat_o.abort;
-      no_session_q   <= killed || no_session;
-      aborted_q      <= open_live && tail_abort;
+      no_session_q <= killed || no_session;
+      aborted_q <= open_live && tail_abort;
       malformed_q    <= (open_live && tail_cut) || (has_head && malformed) || p_txn_drop || np_txn_drop;
-      overdraw_q     <= overdraw;
+      overdraw_q <= overdraw;
     end
   end
 
@@ -528,21 +528,21 @@ module pyl_tl_rx_parser
   // Outputs
   // ===========================================================================
   assign rx_axis_tready_o = tready_q;
-  assign cpl_valid_o      = cpl_used_q != '0;
-  assign cpl_beat_o       = cpl_fifo_q[cpl_rd_q];
+  assign cpl_valid_o = cpl_used_q != '0;
+  assign cpl_beat_o = cpl_fifo_q[cpl_rd_q];
 
-  assign init_valid_o   = accept && is_init;
-  assign init_hdr_o     = init_hdr_t'(hdr_slot);
+  assign init_valid_o = accept && is_init;
+  assign init_hdr_o = init_hdr_t'(hdr_slot);
   assign credit_valid_o = accept && is_credit;
-  assign credit_hdr_o   = credit_hdr_t'(hdr_slot);
+  assign credit_hdr_o = credit_hdr_t'(hdr_slot);
 
-  assign p_received_o   = p_received_q;
-  assign np_received_o  = np_received_q;
+  assign p_received_o = p_received_q;
+  assign np_received_o = np_received_q;
   assign cpl_received_o = cpl_received_q;
-  assign no_session_o   = no_session_q;
-  assign aborted_o      = aborted_q;
-  assign malformed_o    = malformed_q;
-  assign overdraw_o     = overdraw_q;
+  assign no_session_o = no_session_q;
+  assign aborted_o = aborted_q;
+  assign malformed_o = malformed_q;
+  assign overdraw_o = overdraw_q;
 
   assign busy_o = hold_valid_q || cpl_used_q != '0 || p_received_q || np_received_q
       || cpl_received_q || no_session_q || aborted_q || malformed_q || overdraw_q;
@@ -556,14 +556,14 @@ module pyl_tl_rx_parser
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `PYL_ASSERT_HANDSHAKE(a_rx_axis, rx_axis_tvalid_i, rx_axis_tready_o,
-                        {rx_axis_tdata_i, rx_axis_tkeep_i, rx_axis_tuser_i, rx_axis_tlast_i})
+  `PYL_ASSERT_HANDSHAKE(a_rx_axis, rx_axis_tvalid_i, rx_axis_tready_o, {
+                        rx_axis_tdata_i, rx_axis_tkeep_i, rx_axis_tuser_i, rx_axis_tlast_i})
   `PYL_ASSERT_HANDSHAKE(a_cpl, cpl_valid_o, cpl_ready_i, cpl_beat_o)
   `PYL_ASSERT(a_cpl_no_overflow, cpl_used_q <= (CPL_PTR_W + 1)'(CPL_DEPTH))
   `PYL_ASSERT(a_hold_no_fresh, hold_valid_q |-> !tready_q)
   `PYL_ASSERT(a_cpl_ready_high, cpl_valid_o |-> cpl_ready_i)
-  `PYL_ASSERT(a_one_class_head, $onehot0({p_head_push_o, np_head_push_o, push_head,
-                                          init_valid_o, credit_valid_o}))
+  `PYL_ASSERT(a_one_class_head, $onehot0({p_head_push_o, np_head_push_o, push_head, init_valid_o,
+                                          credit_valid_o}))
   `PYL_ASSERT_KNOWN(a_known, {rx_axis_tready_o, cpl_valid_o, busy_o})
   `PYL_COVER(c_tail_and_head, push_tail && push_head)
   `PYL_COVER(c_four_starts, fresh && rx_axis_tuser_i[BEAT_SLOTS-1:0] == '1)

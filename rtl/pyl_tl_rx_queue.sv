@@ -14,19 +14,19 @@ module pyl_tl_rx_queue
     input logic rst_ni,
 
     // Slots from the parser, tail of the open message first
-    input logic  [ SLOT_CNT_W-1:0] wr_count_i,
-    input logic  [ SLOT_CNT_W-1:0] tail_count_i,
-    input slot_t [ BEAT_SLOTS-1:0] wr_slots_i,
-    input logic                    tail_end_i,
-    input logic                    tail_drop_i,
-    input logic                    txn_drop_i,
-    input logic                    head_push_i,
-    input logic                    head_end_i,
-    input logic  [      LEN_W-1:0] head_len_i,
-    input logic                    head_txn_end_i,
-    input logic  [    STAMP_W-1:0] head_stamp_i,
+    input  logic  [SLOT_CNT_W-1:0] wr_count_i,
+    input  logic  [SLOT_CNT_W-1:0] tail_count_i,
+    input  slot_t [BEAT_SLOTS-1:0] wr_slots_i,
+    input  logic                   tail_end_i,
+    input  logic                   tail_drop_i,
+    input  logic                   txn_drop_i,
+    input  logic                   head_push_i,
+    input  logic                   head_end_i,
+    input  logic  [     LEN_W-1:0] head_len_i,
+    input  logic                   head_txn_end_i,
+    input  logic  [   STAMP_W-1:0] head_stamp_i,
     output logic                   head_room_o,
-    input logic                    session_end_i,
+    input  logic                   session_end_i,
 
     // Messages to the completer
     output logic      valid_o,
@@ -46,10 +46,10 @@ module pyl_tl_rx_queue
   // ===========================================================================
   // Headers and data share one ring, so a slot taken by the completer frees
   // exactly the slot that its credit gives back to the peer
-  localparam int unsigned RING   = HDR_CAP + DATA_CAP;
-  localparam int unsigned ROWS   = RING / BEAT_SLOTS;
-  localparam int unsigned ROW_W  = $clog2(ROWS);
-  localparam int unsigned IDX_W  = $clog2(RING);
+  localparam int unsigned RING = HDR_CAP + DATA_CAP;
+  localparam int unsigned ROWS = RING / BEAT_SLOTS;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned IDX_W = $clog2(RING);
   localparam int unsigned META_W = $clog2(HDR_CAP);
   localparam int unsigned USED_W = IDX_W + 1;
 
@@ -221,10 +221,10 @@ module pyl_tl_rx_queue
   // Slot banks
   // ===========================================================================
   logic  [BEAT_SLOTS-1:0] bank_we;
-  logic  [     ROW_W-1:0] bank_waddr[BEAT_SLOTS];
+  logic  [     ROW_W-1:0] bank_waddr [BEAT_SLOTS];
   slot_t [BEAT_SLOTS-1:0] bank_wdata;
   logic                   bank_re;
-  logic  [     ROW_W-1:0] bank_raddr[BEAT_SLOTS];
+  logic  [     ROW_W-1:0] bank_raddr [BEAT_SLOTS];
   slot_t [BEAT_SLOTS-1:0] bank_rdata;
 
   for (genvar bank = 0; bank < BEAT_SLOTS; bank++) begin : g_bank
@@ -393,10 +393,10 @@ module pyl_tl_rx_queue
     end
   end
 
-  assign valid_o      = out_valid_q;
-  assign freed_hdr_o  = freed_hdr_q;
+  assign valid_o = out_valid_q;
+  assign freed_hdr_o = freed_hdr_q;
   assign freed_data_o = freed_data_q;
-  assign empty_o      = meta_free_q == meta_wr_q && !flush_q;
+  assign empty_o = meta_free_q == meta_wr_q && !flush_q;
   assign busy_o       = out_valid_q || rd_open_q || visible || flush_q || freed_hdr_q
                      || freed_data_q != '0;
 

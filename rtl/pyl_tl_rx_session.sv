@@ -82,8 +82,8 @@ module pyl_tl_rx_session
   logic drained;
   logic send;
 
-  assign link_rise   = link_up_i && !link_up_q;
-  assign link_fall   = !link_up_i && link_up_q;
+  assign link_rise = link_up_i && !link_up_q;
+  assign link_fall = !link_up_i && link_up_q;
   assign enable_rise = enable_i && !enable_q;
   assign enable_fall = !enable_i && enable_q;
   assign link_change = link_rise || link_fall || enable_rise || enable_fall;
@@ -129,7 +129,7 @@ module pyl_tl_rx_session
     if (send) pending_d = 1'b1;
   end
 
-  assign init_send_d  = send;
+  assign init_send_d = send;
   assign session_up_d = init_sent_d && init_received_d;
   assign draining_d   = (draining_q || (session_up_q && !session_up_d)) && !(drained && !session_up_q);
 
@@ -173,20 +173,20 @@ module pyl_tl_rx_session
       own_freed_valid_q  <= 1'b0;
       own_freed_q        <= '0;
     end else begin
-      link_up_q          <= link_up_i;
-      enable_q           <= enable_i;
-      init_sent_q        <= init_sent_d;
-      init_received_q    <= init_received_d;
-      session_up_q       <= session_up_d;
-      session_end_q      <= session_up_q && !session_up_d;
-      session_start_q    <= !session_up_q && session_up_d;
-      pending_q          <= pending_d;
-      stale_q            <= stale_d;
-      init_send_q        <= init_send_d;
+      link_up_q       <= link_up_i;
+      enable_q        <= enable_i;
+      init_sent_q     <= init_sent_d;
+      init_received_q <= init_received_d;
+      session_up_q    <= session_up_d;
+      session_end_q   <= session_up_q && !session_up_d;
+      session_start_q <= !session_up_q && session_up_d;
+      pending_q       <= pending_d;
+      stale_q         <= stale_d;
+      init_send_q     <= init_send_d;
       if (send) init_reply_q <= init_received_q;
-      drained_q          <= queues_empty_i && mgr_idle_i;
-      draining_q         <= draining_d;
-      peer_cap_valid_q   <= init_valid_i;
+      drained_q        <= queues_empty_i && mgr_idle_i;
+      draining_q       <= draining_d;
+      peer_cap_valid_q <= init_valid_i;
       if (init_valid_i) begin
         peer_cap_q <= '{
             p_hdr: init_hdr_i.p_hdr,
@@ -212,20 +212,20 @@ module pyl_tl_rx_session
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign session_up_o       = session_up_q;
-  assign session_end_o      = session_end_q;
-  assign session_start_o    = session_start_q;
-  assign init_send_o        = init_send_q;
-  assign init_reply_o       = init_reply_q;
-  assign peer_cap_valid_o   = peer_cap_valid_q;
-  assign peer_cap_o         = peer_cap_q;
+  assign session_up_o = session_up_q;
+  assign session_end_o = session_end_q;
+  assign session_start_o = session_start_q;
+  assign init_send_o = init_send_q;
+  assign init_reply_o = init_reply_q;
+  assign peer_cap_valid_o = peer_cap_valid_q;
+  assign peer_cap_o = peer_cap_q;
   assign peer_freed_valid_o = peer_freed_valid_q;
-  assign peer_freed_o       = peer_freed_q;
-  assign own_freed_valid_o  = own_freed_valid_q;
-  assign own_freed_o        = own_freed_q;
-  assign init_sent_flag_o   = init_sent_q;
-  assign init_received_o    = init_received_q;
-  assign draining_o         = draining_q;
+  assign peer_freed_o = peer_freed_q;
+  assign own_freed_valid_o = own_freed_valid_q;
+  assign own_freed_o = own_freed_q;
+  assign init_sent_flag_o = init_sent_q;
+  assign init_received_o = init_received_q;
+  assign draining_o = draining_q;
 
   // Waiting to send init means polling the completer's idle flag, which
   // does not wake this unit
