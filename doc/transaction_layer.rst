@@ -188,8 +188,10 @@ signals of the AMBA AXI4 specification with the prefix ``s_axi_`` or
      - Level interrupt (section 10.3)
 
 In reset every valid and ready output, ``pready_o`` and ``irq_o`` are low. No
-port accepts a transfer while the logic behind it is in reset, and the first
-transfer can be accepted in the first cycle after reset ends.
+port accepts a transfer while the logic behind it is in reset. Every ready is
+driven from a register that is low in reset, so a ready rises at the first
+clock edge after reset ends at the earliest, and a transfer offered in the
+first cycle after reset is accepted from the second cycle on.
 
 3 Transactions
 ==============
@@ -426,7 +428,8 @@ listed below. ``P_DATA`` and ``NP_DATA`` carry 0 there. ``NP_RD`` has
 
 ``CPL_WR`` and ``CPL_RD`` carry the response in bits 95 to 64: two bits per
 beat of the chunk, beat j of the chunk in bits 65+2j to 64+2j (``CPL_WR`` uses
-bits 65:64 only). ``TAG``, ``ID`` and ``RELAXED`` are those of the request.
+bits 65:64 only). ``TAG``, ``ID`` and ``RELAXED`` are those of the request,
+and ``QOS`` is 0.
 ``CPL_WR`` has ``BEAT`` 0, ``NBEATS`` 0 and ``LAST`` 1.
 
 ``INIT`` carries the sender's receive capacities and the reply bit, as listed
@@ -708,8 +711,10 @@ The rules are listed below.
 
    * - Event
      - Action
-   * - Reset of this end, rise of ``link_up_i``, ``CTRL.ENABLE`` set
+   * - Reset of this end, rise of ``link_up_i``
      - New attempt with both flags clear
+   * - ``CTRL.ENABLE`` set
+     - New attempt with ``INIT_SENT`` clear and ``INIT_RECEIVED`` kept
    * - Drained (section 8.3), ``link_up_i`` high, ``CTRL.ENABLE`` set and
        ``INIT_SENT`` clear
      - Send init with ``REPLY`` equal to ``INIT_RECEIVED``, set ``INIT_SENT``
@@ -723,16 +728,26 @@ The rules are listed below.
    * - Init received with ``REPLY`` 1 while the session is up
      - The peer answered an init that this end no longer waits for. End the
        session and start a new attempt with both flags clear
-   * - Fall of ``link_up_i``, ``CTRL.ENABLE`` cleared
+   * - Fall of ``link_up_i``
      - End the session, clear both flags, send nothing until a new attempt
+   * - ``CTRL.ENABLE`` cleared
+     - End the session and clear ``INIT_SENT``. Send nothing until
+       ``CTRL.ENABLE`` is set. An init received meanwhile sets
+       ``INIT_RECEIVED``
 
 When both ends start together, both send init with ``REPLY`` 0 and each goes
 up on the other's init. When one end restarts, the other sees its init while
 up, ends its own session and answers with ``REPLY`` 1. An init with ``REPLY``
-1 is never answered. The last rule covers an end reset twice within a round
-trip: the answer to its first init brings it up, the answer to its second
-ends that session, and a new handshake follows, so the two ends never stay
-in sessions that disagree.
+1 is never answered. The rule for an init with ``REPLY`` 1 while up covers an
+end reset twice within a round trip: the answer to its first init brings it
+up, the answer to its second ends that session, and a new handshake follows,
+so the two ends never stay in sessions that disagree.
+
+An end whose ``CTRL.ENABLE`` is cleared ends its session alone. The peer learns
+of it only from the init that follows when ``CTRL.ENABLE`` is set again, and
+its non-posted requests meanwhile get no completion until its completion timer
+answers them. An end keeps an init that it receives while disabled, so that
+the peer, which is already waiting, is answered.
 
 8.2 Session end
 ---------------
@@ -1129,12 +1144,19 @@ at rest, while it holds an output valid, and in the cycle after it raised an
 event or a pulse, so that the pulse returns to 0. Counter events are high for
 exactly one cycle per event.
 
-Messages between units travel as ``msg_beat_t``: up to four slots as a prefix
-(``count`` 1 to 4), ``sop`` on the beat whose slot 0 is the header, ``eop`` on
-the beat that ends the message, and one message per beat. The ``stamp`` is
-set on the ``sop`` beat of NP messages to the completer and of completions to
-the requester. ``abort`` is set only on an ``eop`` beat of the completion
-stream to the requester, and tells it to discard the message.
+Messages between units travel as ``msg_beat_t``, one message per beat. The
+beat with ``sop`` carries the header slot in ``hdr`` and up to four of the
+slots after it in ``slots``. Every later beat carries up to four slots. The
+slots are a prefix of ``count`` (0 to 4, and at least 1 on a beat without
+``sop``), and ``eop`` marks the beat that ends the message. A one-slot message
+is one beat with ``sop``, ``eop`` and ``count`` 0, and a 9-slot message takes
+two beats, so every stream between units carries 128-byte chunks at one chunk
+in two cycles, above the link's rate. The ``stamp`` is set on the ``sop`` beat
+of NP messages to the completer and of completions to the requester.
+``abort`` is set only on an ``eop`` beat of the completion stream to the
+requester, and tells it to discard the message. A message that a unit has
+started on a stream is always finished, also after a session end, and the
+receiving unit drops what section 8.2 drops.
 
 14.2 Unit connections
 ---------------------

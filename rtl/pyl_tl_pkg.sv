@@ -180,10 +180,13 @@ package pyl_tl_pkg;
   // ===========================================================================
   // Internal message stream
   // ===========================================================================
-  // One message per beat, slots as a prefix, header in slot 0 of the sop beat.
-  // The stamp is meaningful on the sop beat of NP and CPL messages only, and
-  // abort only on an eop beat of the receiver's completion stream.
+  // One message per beat. The sop beat carries the header slot beside up to
+  // four of the slots after it, so a 9-slot message takes two beats. Data
+  // slots are a prefix of count. The stamp is meaningful on the sop beat of
+  // NP and CPL messages only, and abort only on an eop beat of the receiver's
+  // completion stream.
   typedef struct packed {
+    slot_t                  hdr;
     slot_t [BEAT_SLOTS-1:0] slots;
     logic [SLOT_CNT_W-1:0]  count;
     logic                   sop;
