@@ -41,11 +41,13 @@ lint-slang:
 vectors:
 	$(PYTHON) dv/scripts/gen_vectors.py
 
-# Register header against the specification's map, built with the C compiler
+# Register headers against the specifications' maps, built with the C compiler
 regs-header:
 	mkdir -p $(BUILD)/sw
 	$(CC) -std=c99 -Wall -Wextra -Werror -Isw -o $(BUILD)/sw/pyl_regs_check dv/sw/pyl_regs_check.c
 	$(BUILD)/sw/pyl_regs_check sw/pyl_regs.h
+	$(CC) -std=c99 -Wall -Wextra -Werror -Isw -o $(BUILD)/sw/pyl_tl_regs_check dv/sw/pyl_tl_regs_check.c
+	$(BUILD)/sw/pyl_tl_regs_check sw/pyl_tl_regs.h
 
 test: vectors regs-header
 	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD)/test $(BENCHES)
