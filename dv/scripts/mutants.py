@@ -30,6 +30,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants.tsv"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\tbench\ttest\n"
 FILELIST = "rtl/pyl_link.f"
+TL_FILELIST = "rtl/pyl_tl.f"
 PROOF_METHOD = "yosys equiv_struct and equiv_induct"
 PROOF_CPU_LIMIT = 300
 PROOF_WALL_LIMIT = 1800
@@ -68,6 +69,16 @@ UNITS = {
     "rx_tracker": (["rtl/pyl_rx_tracker.sv"], "dv/unit/rx_tracker"),
     "pwr_mgr":    (["rtl/pyl_pwr_mgr.sv"], "dv/unit/pwr_mgr"),
     "regs":       (["rtl/pyl_regs.sv"], "dv/unit/regs"),
+    "tl_req":     (["rtl/pyl_tl_req.sv", "rtl/pyl_tl_req_wr.sv", "rtl/pyl_tl_req_rd.sv",
+                    "rtl/pyl_tl_req_np.sv", "rtl/pyl_tl_req_tags.sv", "rtl/pyl_tl_req_cpl.sv",
+                    "rtl/pyl_tl_req_resp.sv", "rtl/pyl_tl_req_fifo.sv"], "dv/unit/tl_req"),
+    "tl_tx":      (["rtl/pyl_tl_tx.sv", "rtl/pyl_tl_tx_queue.sv", "rtl/pyl_tl_tx_credit.sv",
+                    "rtl/pyl_tl_tx_format.sv"], "dv/unit/tl_tx"),
+    "tl_rx":      (["rtl/pyl_tl_rx.sv", "rtl/pyl_tl_rx_parser.sv", "rtl/pyl_tl_rx_queue.sv",
+                    "rtl/pyl_tl_rx_session.sv"], "dv/unit/tl_rx"),
+    "tl_cpl":     (["rtl/pyl_tl_cpl.sv", "rtl/pyl_tl_cpl_wr.sv", "rtl/pyl_tl_cpl_rd.sv",
+                    "rtl/pyl_tl_cpl_bresp.sv", "rtl/pyl_tl_cpl_emit.sv"], "dv/unit/tl_cpl"),
+    "tl_regs":    (["rtl/pyl_tl_regs.sv"], "dv/unit/tl_regs"),
 }
 
 # Fixed operator list, tried in this order on a drawn line
@@ -164,7 +175,8 @@ def draw(args):
 
 
 def prove(work, path):
-    sources = [line for line in (ROOT / FILELIST).read_text().split() if not line.startswith("+")]
+    file_list = TL_FILELIST if pathlib.Path(path).name.startswith("pyl_tl") else FILELIST
+    sources = [line for line in (ROOT / file_list).read_text().split() if not line.startswith("+")]
     script = PROOF_SCRIPT.format(top=pathlib.Path(path).stem, gold=ROOT, gate=work,
                                  gold_files=" ".join(str(ROOT / f) for f in sources),
                                  gate_files=" ".join(str(work / f) for f in sources))
