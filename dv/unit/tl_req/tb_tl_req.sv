@@ -1,0 +1,1141 @@
+// =============================================================================
+// tb_tl_req.sv : Requester unit testbench
+// =============================================================================
+
+module tb_tl_req;
+  import pyl_tl_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and cycle count
+  // ===========================================================================
+  logic        clk;
+  logic        rst_n;
+  logic [63:0] cycle;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  initial cycle = '0;
+  always @(posedge clk) cycle <= cycle + 64'd1;
+
+  pyl_tb_watchdog u_watchdog (
+      .clk_i  (clk),
+      .cycle_i(cycle)
+  );
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+  string test_name;
+  int    seed;
+  int    n_writes;
+  int    n_reads;
+  int    p_ready_pct;
+  int    np_ready_pct;
+  int    r_ready_pct;
+  int    b_ready_pct;
+  int    w_gap_pct;
+  int    cpl_delay_max;
+  int    stamp_ahead;
+  int    done_pct;
+  int    sparse_pct;
+  int    max_size;
+  int    timeout_cycles;
+  int    withhold_count;
+  int    bogus_count;
+  int    session_drops;
+  int    reset_at;
+  int    long_reads;
+  int    latency_mode;
+  int    errors;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("writes=%d", n_writes)) n_writes = 300;
+    if (!$value$plusargs("reads=%d", n_reads)) n_reads = 300;
+    if (!$value$plusargs("p_ready=%d", p_ready_pct)) p_ready_pct = 70;
+    if (!$value$plusargs("np_ready=%d", np_ready_pct)) np_ready_pct = 70;
+    if (!$value$plusargs("r_ready=%d", r_ready_pct)) r_ready_pct = 80;
+    if (!$value$plusargs("b_ready=%d", b_ready_pct)) b_ready_pct = 80;
+    if (!$value$plusargs("w_gap=%d", w_gap_pct)) w_gap_pct = 10;
+    if (!$value$plusargs("cpl_delay=%d", cpl_delay_max)) cpl_delay_max = 60;
+    if (!$value$plusargs("stamp_ahead=%d", stamp_ahead)) stamp_ahead = 0;
+    if (!$value$plusargs("done_pct=%d", done_pct)) done_pct = 50;
+    if (!$value$plusargs("sparse=%d", sparse_pct)) sparse_pct = 20;
+    if (!$value$plusargs("max_size=%d", max_size)) max_size = 6;
+    if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 0;
+    if (!$value$plusargs("withhold=%d", withhold_count)) withhold_count = 0;
+    if (!$value$plusargs("bogus=%d", bogus_count)) bogus_count = 0;
+    if (!$value$plusargs("drops=%d", session_drops)) session_drops = 0;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("long_reads=%d", long_reads)) long_reads = 0;
+    if (!$value$plusargs("latency=%d", latency_mode)) latency_mode = 0;
+    void'($urandom(seed));
+    errors = 0;
+  end
+
+  function automatic bit chance(int pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  task automatic fail(input string what);
+    errors++;
+    $display("FAIL %s: cycle %0d: %s", test_name, cycle, what);
+    if (errors > 20) $finish;
+  endtask
+
+  // ===========================================================================
+  // Unit under test, on its own gated clock
+  // ===========================================================================
+  logic               aw_valid;
+  logic               aw_ready;
+  axi_ax_t            aw;
+  logic               w_valid;
+  logic               w_ready;
+  axi_w_t             w;
+  logic               b_valid;
+  logic               b_ready;
+  axi_b_t             b;
+  logic               ar_valid;
+  logic               ar_ready;
+  axi_ax_t            ar;
+  logic               r_valid;
+  logic               r_ready;
+  axi_r_t             r;
+  logic               p_valid;
+  logic               p_ready;
+  msg_beat_t          p_beat;
+  logic               np_valid;
+  logic               np_ready;
+  msg_beat_t          np_beat;
+  logic               cpl_valid;
+  logic               cpl_ready;
+  msg_beat_t          cpl_beat;
+  logic [STAMP_W-1:0] p_done;
+  logic               session_up;
+  logic               session_end;
+  logic [TIMEOUT_W-1:0] cpl_timeout;
+  logic [7:0]         tags_used;
+  req_events_t        events;
+  logic               busy;
+  logic               unit_clk;
+
+  pyl_clk_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (busy | aw_valid | w_valid | ar_valid | cpl_valid | session_end | ~rst_n),
+      .test_en_i(1'b0),
+      .gclk_o   (unit_clk)
+  );
+
+  pyl_tl_req u_dut (
+      .clk_i        (unit_clk),
+      .rst_ni       (rst_n),
+      .aw_valid_i   (aw_valid),
+      .aw_ready_o   (aw_ready),
+      .aw_i         (aw),
+      .w_valid_i    (w_valid),
+      .w_ready_o    (w_ready),
+      .w_i          (w),
+      .b_valid_o    (b_valid),
+      .b_ready_i    (b_ready),
+      .b_o          (b),
+      .ar_valid_i   (ar_valid),
+      .ar_ready_o   (ar_ready),
+      .ar_i         (ar),
+      .r_valid_o    (r_valid),
+      .r_ready_i    (r_ready),
+      .r_o          (r),
+      .p_valid_o    (p_valid),
+      .p_ready_i    (p_ready),
+      .p_beat_o     (p_beat),
+      .np_valid_o   (np_valid),
+      .np_ready_i   (np_ready),
+      .np_beat_o    (np_beat),
+      .cpl_valid_i  (cpl_valid),
+      .cpl_ready_o  (cpl_ready),
+      .cpl_beat_i   (cpl_beat),
+      .p_done_i     (p_done),
+      .session_up_i (session_up),
+      .session_end_i(session_end),
+      .cpl_timeout_i(cpl_timeout),
+      .tags_used_o  (tags_used),
+      .events_o     (events),
+      .busy_o       (busy)
+  );
+
+  // ===========================================================================
+  // Reference model: bursts, beat addresses, messages
+  // ===========================================================================
+  typedef logic [127:0] slot_v;
+
+  typedef struct {
+    bit          is_write;
+    int          id;
+    longint      addr;
+    int          len;
+    int          size;
+    int          burst;
+    int          cache;
+    int          prot;
+    int          qos;
+    bit          relaxed;
+    bit          posted;
+    bit          local_ans;
+    bit          lenient;
+    bit          last_chunk_in;
+    int          first_txn;
+    int          ntxn;
+    int          beats_out;
+    bit          done;
+    logic [511:0] data[$];
+    logic [63:0]  strb[$];
+  } burst_s;
+
+  typedef struct {
+    int     burst;
+    longint addr;
+    int     axlen;
+    int     tag;
+    bit     sent;
+    bit     answered;
+    int     resp[16];
+    int     stamp[16];
+    bit     beat_sent[16];
+    bit     withheld;
+  } txn_s;
+
+  typedef struct {
+    slot_v slots[$];
+    int    txn;
+    bit    first;
+    bit    last;
+  } msg_s;
+
+  burst_s bursts[$];
+  txn_s   txns[$];
+  msg_s   exp_p[$];
+  msg_s   exp_npw[$];
+  int     exp_rd[$];
+  int     np_open[int];
+  int     rd_order[int][$];
+  int     wr_order[int][$];
+  int     aw_todo[$];
+  int     w_todo[$];
+  int     ar_todo[$];
+  int     answered_bursts;
+  int     unexpected_sent;
+  int     unexpected_seen;
+  int     timeouts_seen;
+
+  function automatic byte mem_byte(longint a);
+    return byte'((a * 131) ^ (a >> 7) ^ 8'h5a);
+  endfunction
+
+  function automatic longint beat_addr(longint addr, int size, int len, int burst, int n);
+    longint bytes = longint'(1) << size;
+    longint aligned = addr & ~(bytes - 1);
+    longint wsize;
+    longint lower;
+    if (burst == 0) return addr;
+    if (burst == 1) return (n == 0) ? addr : aligned + n * bytes;
+    wsize = (len + 1) * bytes;
+    lower = addr & ~(wsize - 1);
+    return lower + ((addr - lower + n * bytes) % wsize);
+  endfunction
+
+  function automatic int slots_per_beat(int size);
+    return (size > 4) ? (1 << (size - 4)) : 1;
+  endfunction
+
+  function automatic int beats_per_chunk(int size);
+    return 8 / slots_per_beat(size);
+  endfunction
+
+  function automatic slot_v make_header(int len, int mtype, int tag, int id, int beat, int nbeats,
+                                        bit last, bit strb, bit relaxed, int qos);
+    slot_v h = '0;
+    h[3:0]   = 4'(len);
+    h[7:4]   = 4'(mtype);
+    h[15:8]  = 8'(tag);
+    h[31:16] = 16'(id);
+    h[35:32] = 4'(beat);
+    h[40:36] = 5'(nbeats);
+    h[41]    = last;
+    h[42]    = strb;
+    h[43]    = relaxed;
+    h[47:44] = 4'(qos);
+    return h;
+  endfunction
+
+  function automatic slot_v add_request(slot_v h, int axlen, int size, int burst, int cache,
+                                        int prot, longint addr);
+    h[51:48]  = 4'(axlen);
+    h[54:52]  = 3'(size);
+    h[56:55]  = 2'(burst);
+    h[60:57]  = 4'(cache);
+    h[63:61]  = 3'(prot);
+    h[127:64] = 64'(addr);
+    return h;
+  endfunction
+
+  // Split a burst into transactions, section 3.1
+  task automatic split_burst(int bi);
+    int beats = bursts[bi].len + 1;
+    longint bytes = longint'(1) << bursts[bi].size;
+    longint aligned = bursts[bi].addr & ~(bytes - 1);
+    int k = 0;
+    bursts[bi].first_txn = txns.size();
+    while (beats > 0) begin
+      txn_s t;
+      t.burst = bi;
+      t.addr = (k == 0) ? bursts[bi].addr : aligned + 16 * k * bytes;
+      t.axlen = ((beats > 16) ? 16 : beats) - 1;
+      t.tag = -1;
+      t.sent = 0;
+      t.answered = 0;
+      t.withheld = 0;
+      for (int n = 0; n < 16; n++) begin
+        t.resp[n] = 0;
+        t.stamp[n] = 0;
+        t.beat_sent[n] = 0;
+      end
+      txns.push_back(t);
+      beats -= 16;
+      k++;
+    end
+    bursts[bi].ntxn = k;
+  endtask
+
+  // Expected write messages of one burst, section 3.2 and 4.3
+  task automatic expect_write(int bi);
+    burst_s bu = bursts[bi];
+    int spb = slots_per_beat(bu.size);
+    int bpc = beats_per_chunk(bu.size);
+    for (int k = 0; k < bu.ntxn; k++) begin
+      automatic int ti = bu.first_txn + k;
+      automatic int nb = txns[ti].axlen + 1;
+      for (int c0 = 0; c0 < nb; c0 += bpc) begin
+        msg_s m;
+        slot_v data[$];
+        automatic logic [127:0] mask = '0;
+        automatic bit full = 1;
+        automatic int cnt = (nb - c0 > bpc) ? bpc : nb - c0;
+        int mtype;
+        slot_v h;
+        for (int j = 0; j < cnt; j++) begin
+          automatic int n = c0 + j;
+          automatic int g = 16 * k + n;
+          automatic longint ba = beat_addr(txns[ti].addr, bu.size, txns[ti].axlen, bu.burst, n);
+          automatic int lane = int'(ba & 63) & ~((1 << bu.size) - 1);
+          automatic int cbytes = 1 << bu.size;
+          for (int s = 0; s < spb; s++) begin
+            automatic slot_v sl = '0;
+            for (int by = 0; by < 16; by++) begin
+              automatic int off = s * 16 + by;
+              if (off < cbytes) begin
+                sl[by*8+:8] = bu.data[g][(lane+off)*8+:8];
+                mask[(j*spb+s)*16+by] = bu.strb[g][lane+off];
+                if (!bu.strb[g][lane+off]) full = 0;
+              end
+            end
+            data.push_back(sl);
+          end
+        end
+        if (bu.posted) mtype = (c0 == 0) ? 4'h0 : 4'h1;
+        else mtype = (c0 == 0) ? 4'h4 : 4'h5;
+        h = make_header(data.size() + (full ? 0 : 1), mtype, 0, bu.id, c0, cnt, c0 + cnt == nb,
+                        !full, bu.relaxed, bu.qos);
+        if (c0 == 0) h = add_request(h, txns[ti].axlen, bu.size, bu.burst, bu.cache, bu.prot,
+                                     txns[ti].addr);
+        m.slots.push_back(h);
+        if (!full) m.slots.push_back(mask);
+        foreach (data[i]) m.slots.push_back(data[i]);
+        m.txn = ti;
+        m.first = c0 == 0;
+        m.last = c0 + cnt == nb;
+        if (bu.posted) exp_p.push_back(m);
+        else exp_npw.push_back(m);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus generation
+  // ===========================================================================
+  int next_id_pool;
+
+  task automatic make_burst(bit is_write, bit long_read);
+    burst_s bu;
+    int bytes;
+    int span;
+    longint page;
+    bu.is_write = is_write;
+    bu.id = $urandom % 12;
+    bu.size = $urandom % (max_size + 1);
+    bu.burst = ($urandom % 4 == 0) ? 0 : (($urandom % 4 == 0) ? 2 : 1);
+    if (long_read) begin
+      bu.burst = 1;
+      bu.len = 255;
+      bu.size = (bu.size > 4) ? 4 : bu.size;
+    end else if (bu.burst == 2) begin
+      bu.len = (2 << ($urandom % 4)) - 1;
+    end else if (bu.burst == 0) begin
+      bu.len = $urandom % 16;
+    end else begin
+      case ($urandom % 4)
+        0: bu.len = $urandom % 256;
+        1: bu.len = $urandom % 2;
+        default: bu.len = $urandom % 20;
+      endcase
+    end
+    bytes = 1 << bu.size;
+    span = (bu.burst == 0) ? bytes : (bu.len + 1) * bytes;
+    while (span > 4096) begin
+      bu.size--;
+      bytes = 1 << bu.size;
+      span = (bu.len + 1) * bytes;
+    end
+    page = longint'($urandom % 4096) << 12;
+    if (bu.burst == 2) begin
+      bu.addr = page + (($urandom % (4096 / span)) * span) + ($urandom % (span / bytes)) * bytes;
+    end else begin
+      bu.addr = page + (($urandom % (4096 - span + 1)) & ~(bytes - 1));
+      if (bu.burst == 1) bu.addr += $urandom % bytes;
+    end
+    bu.cache = $urandom % 16;
+    bu.prot = $urandom % 8;
+    bu.qos = $urandom % 16;
+    bu.relaxed = chance(20);
+    bu.posted = 0;
+    bu.local_ans = 0;
+    bu.lenient = 0;
+    bu.last_chunk_in = 0;
+    bu.beats_out = 0;
+    bu.done = 0;
+    bu.ntxn = 0;
+    bu.first_txn = 0;
+    if (is_write) begin
+      automatic bit sparse = chance(sparse_pct);
+      for (int n = 0; n <= bu.len; n++) begin
+        logic [511:0] d;
+        automatic logic [63:0] s = '0;
+        automatic longint ba = beat_addr(bu.addr, bu.size, bu.len, bu.burst, n);
+        automatic int lane = int'(ba & 63) & ~(bytes - 1);
+        for (int i = 0; i < 16; i++) d[i*32+:32] = $urandom;
+        for (int i = 0; i < bytes; i++) begin
+          // The first beat of an unaligned INCR burst has no strobe below its address
+          automatic bit below = (n == 0) && (bu.burst == 1) && (lane + i < int'(bu.addr & 63));
+          s[lane+i] = !below && (!sparse || chance(70));
+        end
+        bu.data.push_back(d);
+        bu.strb.push_back(s);
+      end
+    end
+    bursts.push_back(bu);
+    split_burst(bursts.size() - 1);
+    if (is_write) begin
+      aw_todo.push_back(bursts.size() - 1);
+      w_todo.push_back(bursts.size() - 1);
+    end else begin
+      ar_todo.push_back(bursts.size() - 1);
+    end
+  endtask
+
+  // ===========================================================================
+  // AXI4 manager drivers
+  // ===========================================================================
+  int     w_beat;
+  bit     releasing;
+  longint ar_taken_at;
+  longint w_taken_at;
+
+  always @(posedge clk) begin
+    if (!rst_n && !releasing) begin
+      aw_valid <= 1'b0;
+      w_valid  <= 1'b0;
+      ar_valid <= 1'b0;
+      w_beat = 0;
+    end else begin
+      // Address and data handshakes
+      if (aw_valid && aw_ready && rst_n) begin
+        automatic int bi = aw_todo.pop_front();
+        automatic bit np_busy = np_open.exists(bursts[bi].id) && np_open[bursts[bi].id] > 0;
+        bursts[bi].local_ans = !session_up;
+        bursts[bi].posted = session_up && bursts[bi].cache[0] && !np_busy;
+        if (!bursts[bi].posted) begin
+          if (!np_open.exists(bursts[bi].id)) np_open[bursts[bi].id] = 0;
+          np_open[bursts[bi].id]++;
+        end
+        if (!bursts[bi].local_ans) expect_write(bi);
+        wr_order[bursts[bi].id].push_back(bi);
+      end
+      if (w_valid && w_ready && rst_n) begin
+        w_taken_at = longint'(cycle);
+        w_beat++;
+        if (w_beat > bursts[w_todo[0]].len) begin
+          void'(w_todo.pop_front());
+          w_beat = 0;
+        end
+      end
+      if (ar_valid && ar_ready && rst_n) begin
+        automatic int bi = ar_todo.pop_front();
+        ar_taken_at = longint'(cycle);
+        bursts[bi].local_ans = !session_up;
+        rd_order[bursts[bi].id].push_back(bi);
+        if (!bursts[bi].local_ans) begin
+          for (int k = 0; k < bursts[bi].ntxn; k++) exp_rd.push_back(bursts[bi].first_txn + k);
+        end
+      end
+
+      // Next values
+      if (!aw_valid || aw_ready) begin
+        aw_valid <= 1'b0;
+        if (aw_todo.size() > 0 && !(aw_valid && aw_ready && aw_todo.size() == 0) && (chance(60) || latency_mode != 0)) begin
+          automatic burst_s bu = bursts[aw_todo[0]];
+          aw_valid <= 1'b1;
+          aw <= '{id: 16'(bu.id), addr: 64'(bu.addr), len: 8'(bu.len), size: 3'(bu.size),
+                  burst: 2'(bu.burst), lock: 1'b0, cache: 4'(bu.cache), prot: 3'(bu.prot),
+                  qos: 4'(bu.qos), relaxed: bu.relaxed};
+        end
+      end
+      if (!w_valid || w_ready) begin
+        w_valid <= 1'b0;
+        if (w_todo.size() > 0 && (!chance(w_gap_pct) || latency_mode != 0)) begin
+          automatic burst_s bu = bursts[w_todo[0]];
+          w_valid <= 1'b1;
+          w <= '{data: bu.data[w_beat], strb: bu.strb[w_beat], last: w_beat == bu.len};
+        end
+      end
+      if (!ar_valid || ar_ready) begin
+        ar_valid <= 1'b0;
+        if (ar_todo.size() > 0 && (chance(60) || latency_mode != 0)) begin
+          automatic burst_s bu = bursts[ar_todo[0]];
+          ar_valid <= 1'b1;
+          ar <= '{id: 16'(bu.id), addr: 64'(bu.addr), len: 8'(bu.len), size: 3'(bu.size),
+                  burst: 2'(bu.burst), lock: 1'b0, cache: 4'(bu.cache), prot: 3'(bu.prot),
+                  qos: 4'(bu.qos), relaxed: bu.relaxed};
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Transmitter side: message checks
+  // ===========================================================================
+  slot_v p_acc[$];
+  slot_v np_acc[$];
+  int    np_wr_txn;
+  bit    tag_busy[64];
+
+  function automatic string hex(slot_v s);
+    return $sformatf("%032h", s);
+  endfunction
+
+  task automatic check_msg(string port, slot_v got[$], msg_s m, bit mask_tag);
+    if (got.size() != m.slots.size()) begin
+      fail($sformatf("%s message of %0d slots, expected %0d (header %s, expected %s)", port,
+                     got.size(), m.slots.size(), hex(got[0]), hex(m.slots[0])));
+      return;
+    end
+    foreach (got[i]) begin
+      automatic slot_v g = got[i];
+      automatic slot_v e = m.slots[i];
+      if (i == 0 && mask_tag) begin
+        g[15:8] = '0;
+      end
+      if (g !== e) fail($sformatf("%s slot %0d is %s, expected %s", port, i, hex(g), hex(e)));
+    end
+  endtask
+
+  function automatic slot_v read_header(int ti);
+    slot_v e;
+    burst_s bu = bursts[txns[ti].burst];
+    e = make_header(0, 4'h6, 0, bu.id, 0, 0, 0, 0, bu.relaxed, bu.qos);
+    return add_request(e, txns[ti].axlen, bu.size, bu.burst, bu.cache, bu.prot, txns[ti].addr);
+  endfunction
+
+  function automatic bit same_msg(slot_v got[$], msg_s m);
+    if (got.size() != m.slots.size()) return 0;
+    foreach (got[i]) begin
+      automatic slot_v g = got[i];
+      if (i == 0) g[15:8] = '0;
+      if (g !== m.slots[i]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // After a session end the bench does not know which requests were cut, so it
+  // skips expected requests up to the one that arrived
+  task automatic resync(slot_v got[$]);
+    slot_v g = got[0];
+    g[15:8] = '0;
+    if (got[0][7:4] == 4'h6) begin
+      automatic int at = -1;
+      foreach (exp_rd[i]) if (at < 0 && read_header(exp_rd[i]) === g) at = i;
+      for (int i = 0; i < at; i++) void'(exp_rd.pop_front());
+    end else begin
+      automatic int at = -1;
+      foreach (exp_npw[i]) if (at < 0 && same_msg(got, exp_npw[i])) at = i;
+      for (int i = 0; i < at; i++) void'(exp_npw.pop_front());
+    end
+  endtask
+
+  task automatic take_np_message(slot_v got[$]);
+    int mtype = got[0][7:4];
+    int tag = got[0][15:8];
+    if (drops_done > 0) resync(got);
+    if (mtype == 4'h6) begin
+      int ti;
+      slot_v e;
+      if (exp_rd.size() == 0) begin
+        fail("unexpected read request");
+        return;
+      end
+      ti = exp_rd.pop_front();
+      e = read_header(ti);
+      begin
+        msg_s m;
+        m.slots.push_back(e);
+        check_msg("NP_RD", got, m, 1);
+      end
+      if (tag >= 64) fail("tag out of range");
+      else if (tag_busy[tag]) fail($sformatf("tag %0d reused while outstanding", tag));
+      else begin
+        tag_busy[tag] = 1;
+        txns[ti].tag = tag;
+        txns[ti].sent = 1;
+        far_add(ti, 0);
+      end
+    end else begin
+      msg_s m;
+      if (exp_npw.size() == 0) begin
+        fail("unexpected NP write message");
+        return;
+      end
+      m = exp_npw.pop_front();
+      check_msg("NP_WR", got, m, 1);
+      if (m.first) begin
+        if (np_wr_txn >= 0) fail("NP write message of another transaction between chunks");
+        if (tag >= 64 || tag_busy[tag]) fail($sformatf("bad write tag %0d", tag));
+        else begin
+          tag_busy[tag] = 1;
+          txns[m.txn].tag = tag;
+        end
+        np_wr_txn = m.txn;
+      end else if (tag != txns[m.txn].tag) begin
+        fail("NP_DATA tag differs from its request");
+      end
+      if (m.last) begin
+        txns[m.txn].sent = 1;
+        np_wr_txn = -1;
+        far_add(m.txn, 1);
+      end
+    end
+  endtask
+
+  bit     np_free_down;
+  longint np_first_at;
+  longint p_first_at;
+  int     drops_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p_acc.delete();
+      np_acc.delete();
+      np_wr_txn = -1;
+      np_free_down = 0;
+    end else begin
+      if (np_valid && np_beat.sop && np_acc.size() == 0 && np_free_down) begin
+        fail("NP message loaded while the session is down");
+      end
+      np_free_down = !session_up && (!np_valid || (np_ready && np_beat.eop));
+      if (np_valid && np_first_at < 0) np_first_at = longint'(cycle);
+      if (p_valid && p_first_at < 0) p_first_at = longint'(cycle);
+      if (p_valid && p_ready) begin
+        if (p_beat.sop != (p_acc.size() == 0)) fail("P sop out of place");
+        for (int s = 0; s < int'(p_beat.count); s++) p_acc.push_back(p_beat.slots[s]);
+        if (p_beat.eop) begin
+          msg_s m;
+          if (exp_p.size() == 0) fail("unexpected P message");
+          else begin
+            m = exp_p.pop_front();
+            check_msg("P", p_acc, m, 0);
+            if (m.last && txns[m.txn].burst >= 0) begin
+              automatic int bi = txns[m.txn].burst;
+              if (m.txn == bursts[bi].first_txn + bursts[bi].ntxn - 1) bursts[bi].last_chunk_in = 1;
+            end
+          end
+          p_acc.delete();
+        end
+      end
+      if (np_valid && np_ready) begin
+        if (np_beat.sop != (np_acc.size() == 0)) fail("NP sop out of place");
+        for (int s = 0; s < int'(np_beat.count); s++) np_acc.push_back(np_beat.slots[s]);
+        if (np_beat.eop) begin
+          if (np_wr_txn >= 0 && np_acc[0][7:4] == 4'h6) fail("read between chunks of a write");
+          take_np_message(np_acc);
+          np_acc.delete();
+        end
+      end
+      p_ready  <= chance(p_ready_pct);
+      np_ready <= chance(np_ready_pct);
+    end
+  end
+
+  // ===========================================================================
+  // Far side: completions
+  // ===========================================================================
+  typedef struct {
+    int     txn;
+    bit     is_write;
+    longint ready_at;
+  } far_s;
+
+  far_s  far_q[$];
+  slot_v cpl_msg[$];
+  int    cpl_pos;
+  bit    cpl_abort;
+  int    cpl_stamp;
+  int    withheld_left;
+  int    bogus_left;
+
+  task automatic far_add(int ti, bit is_write);
+    far_s f;
+    f.txn = ti;
+    f.is_write = is_write;
+    f.ready_at = cycle + 4 + $urandom % (cpl_delay_max + 1);
+    if (withheld_left > 0) begin
+      withheld_left--;
+      txns[ti].withheld = 1;
+      f.ready_at = cycle + 4 * timeout_cycles + 200;
+    end
+    far_q.push_back(f);
+  endtask
+
+  function automatic int pick_resp();
+    int x = $urandom % 100;
+    return (x < 85) ? 0 : ((x < 93) ? 2 : 3);
+  endfunction
+
+  // Build the next chunk of the chosen transaction, section 4.3
+  task automatic build_completion(int fi);
+    int ti = far_q[fi].txn;
+    burst_s bu = bursts[txns[ti].burst];
+    int tag = txns[ti].tag;
+    int stamp = (int'(p_done) + ($urandom % (stamp_ahead + 1))) & 16'hffff;
+    bit late = txns[ti].withheld;
+    slot_v h;
+    cpl_msg.delete();
+    if (far_q[fi].is_write) begin
+      automatic int resp = pick_resp();
+      h = make_header(0, 4'h8, tag, bu.id, 0, 0, 1, 0, bu.relaxed, bu.qos);
+      h[65:64] = 2'(resp);
+      cpl_msg.push_back(h);
+      if (!late) begin
+        txns[ti].resp[0] = resp;
+        txns[ti].stamp[0] = stamp;
+        txns[ti].beat_sent[0] = 1;
+      end
+      far_q.delete(fi);
+      tag_busy[tag] = 0;
+    end else begin
+      automatic int spb = slots_per_beat(bu.size);
+      automatic int bpc = beats_per_chunk(bu.size);
+      automatic int first = 0;
+      int left;
+      int cnt;
+      while (first < 16 && txns[ti].beat_sent[first]) first++;
+      if (late) first = txns[ti].resp[15];
+      left = txns[ti].axlen + 1 - first;
+      cnt = 1 + $urandom % ((left < bpc) ? left : bpc);
+      if (chance(50)) cnt = (left < bpc) ? left : bpc;
+      h = make_header(cnt * spb, 4'h9, tag, bu.id, first, cnt, first + cnt == txns[ti].axlen + 1,
+                      0, bu.relaxed, bu.qos);
+      for (int j = 0; j < cnt; j++) begin
+        automatic int n = first + j;
+        automatic int resp = pick_resp();
+        automatic longint ba = beat_addr(txns[ti].addr, bu.size, txns[ti].axlen, bu.burst, n);
+        automatic longint base = ba & ~((longint'(1) << bu.size) - 1);
+        h[64+2*j+:2] = 2'(resp);
+        for (int s = 0; s < spb; s++) begin
+          automatic slot_v sl = '0;
+          for (int by = 0; by < 16 && s * 16 + by < (1 << bu.size); by++) begin
+            sl[by*8+:8] = mem_byte(base + s * 16 + by);
+          end
+          cpl_msg.push_back(sl);
+        end
+        if (!late) begin
+          txns[ti].resp[n] = resp;
+          txns[ti].stamp[n] = stamp;
+          txns[ti].beat_sent[n] = 1;
+        end
+      end
+      cpl_msg.push_front(h);
+      if (late) txns[ti].resp[15] = first + cnt;
+      if (first + cnt == txns[ti].axlen + 1) begin
+        far_q.delete(fi);
+        tag_busy[tag] = 0;
+      end else begin
+        far_q[fi].ready_at = cycle + $urandom % 8;
+      end
+    end
+    cpl_stamp = stamp;
+    cpl_abort = 0;
+  endtask
+
+  // Completion for a tag that is neither outstanding nor retired
+  task automatic build_bogus();
+    int tag = 0;
+    for (int t = 0; t < 64; t++) begin
+      if (!tag_busy[t] && tags_idle(t)) tag = t;
+    end
+    cpl_msg.delete();
+    cpl_msg.push_back(make_header(1, 4'h9, tag, 7, 0, 1, 1, 0, 0, 0));
+    cpl_msg.push_back('0);
+    cpl_stamp = int'(p_done);
+    cpl_abort = 0;
+    unexpected_sent++;
+  endtask
+
+  function automatic bit tags_idle(int t);
+    foreach (txns[i]) if (txns[i].tag == t && txns[i].sent && !txns[i].answered) return 0;
+    return 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_valid <= 1'b0;
+      cpl_msg.delete();
+      cpl_pos = 0;
+      far_q.delete();
+    end else begin
+      if (cpl_valid && cpl_ready) begin
+        if (cpl_beat.eop) begin
+          cpl_msg.delete();
+          cpl_pos = 0;
+        end else begin
+          cpl_pos += 4;
+        end
+      end
+      if (cpl_msg.size() == 0 && session_up && !(cpl_valid && !cpl_ready)) begin
+        automatic int eligible[$];
+        foreach (far_q[i]) begin
+          automatic bit oldest = 1;
+          for (int j = 0; j < i; j++) begin
+            if (far_q[j].is_write && far_q[i].is_write) oldest = 0;
+            if (!far_q[j].is_write && !far_q[i].is_write
+                && bursts[txns[far_q[j].txn].burst].id == bursts[txns[far_q[i].txn].burst].id)
+              oldest = 0;
+          end
+          if (oldest && far_q[i].ready_at <= longint'(cycle)) eligible.push_back(i);
+        end
+        if (bogus_left > 0 && chance(2)) begin
+          bogus_left--;
+          build_bogus();
+        end else if (eligible.size() > 0 && chance(70)) begin
+          build_completion(eligible[$urandom%eligible.size()]);
+        end
+      end
+      if (cpl_msg.size() > 0 && cpl_pos < cpl_msg.size()) begin
+        automatic msg_beat_t mb = '0;
+        automatic int rest = cpl_msg.size() - cpl_pos;
+        mb.count = 3'((rest > 4) ? 4 : rest);
+        for (int s = 0; s < 4; s++) begin
+          if (cpl_pos + s < cpl_msg.size()) mb.slots[s] = cpl_msg[cpl_pos+s];
+        end
+        mb.sop = cpl_pos == 0;
+        mb.eop = rest <= 4;
+        mb.abort = mb.eop && cpl_abort;
+        mb.stamp = 16'(cpl_stamp);
+        cpl_valid <= 1'b1;
+        cpl_beat <= mb;
+      end else begin
+        cpl_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Posted writes done at the far manager port
+  always @(posedge clk) begin
+    if (!rst_n) p_done <= '0;
+    else if (chance(done_pct)) p_done <= p_done + 16'd1;
+  end
+
+  // ===========================================================================
+  // AXI4 responses: checks
+  // ===========================================================================
+  function automatic bit stamp_ok(int s);
+    logic [15:0] diff = p_done - 16'(s);
+    return !diff[15];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_ready <= 1'b0;
+      b_ready <= 1'b0;
+    end else begin
+      if (r_valid && r_ready) begin
+        automatic int id = int'(r.id);
+        if (!rd_order.exists(id) || rd_order[id].size() == 0) begin
+          fail($sformatf("R beat for ID %0d with no read outstanding", id));
+        end else begin
+          automatic int bi = rd_order[id][0];
+          automatic int g = bursts[bi].beats_out;
+          automatic int ti = bursts[bi].first_txn + g / 16;
+          automatic int n = g % 16;
+          automatic burst_s bu = bursts[bi];
+          automatic longint ba = beat_addr(txns[ti].addr, bu.size, txns[ti].axlen, bu.burst, n);
+          automatic int lane = int'(ba & 63) & ~((1 << bu.size) - 1);
+          automatic bit data_ok = 1;
+          automatic bit zero_ok = 1;
+          for (int i = 0; i < (1 << bu.size); i++) begin
+            automatic longint base = ba & ~((longint'(1) << bu.size) - 1);
+            if (r.data[(lane+i)*8+:8] !== mem_byte(base + i)) data_ok = 0;
+            if (r.data[(lane+i)*8+:8] !== 8'h00) zero_ok = 0;
+          end
+          if (r.last != (g == bu.len)) fail($sformatf("RLAST %0d on beat %0d of %0d", r.last, g, bu.len));
+          if (!bu.local_ans && txns[ti].beat_sent[n] && !bu.lenient) begin
+            if (int'(r.resp) != txns[ti].resp[n]) fail($sformatf("RRESP %0d, expected %0d", r.resp, txns[ti].resp[n]));
+            if (!data_ok) fail($sformatf("R data wrong on beat %0d of burst %0d", g, bi));
+            if (!bu.relaxed && !stamp_ok(txns[ti].stamp[n])) fail("R beat ahead of its stamp");
+          end else if (!bu.local_ans && txns[ti].beat_sent[n] && r.resp != 2'd2) begin
+            if (int'(r.resp) != txns[ti].resp[n] || !data_ok) fail("R beat neither data nor SLVERR");
+          end else if (!(bu.local_ans || txns[ti].beat_sent[n]) || r.resp == 2'd2) begin
+            if (r.resp != 2'd2 || !zero_ok) begin
+              if (!(txns[ti].beat_sent[n] && data_ok)) fail($sformatf("R beat %0d of burst %0d without data is not SLVERR/0", g, bi));
+            end
+          end
+          bursts[bi].beats_out++;
+          if (r.last) begin
+            void'(rd_order[id].pop_front());
+            bursts[bi].done = 1;
+            answered_bursts++;
+            for (int k = 0; k < bu.ntxn; k++) txns[bu.first_txn+k].answered = 1;
+          end
+        end
+      end
+
+      if (b_valid && b_ready) begin
+        automatic int id = int'(b.id);
+        if (!wr_order.exists(id) || wr_order[id].size() == 0) begin
+          fail($sformatf("B for ID %0d with no write outstanding", id));
+        end else begin
+          automatic int bi = wr_order[id].pop_front();
+          automatic burst_s bu = bursts[bi];
+          automatic int worst = 0;
+          automatic bit all_sent = 1;
+          for (int k = 0; k < bu.ntxn; k++) begin
+            automatic txn_s t = txns[bu.first_txn+k];
+            if (t.beat_sent[0]) worst = (t.resp[0] > worst) ? t.resp[0] : worst;
+            else all_sent = 0;
+            if (t.beat_sent[0] && !bu.relaxed && !stamp_ok(t.stamp[0])) fail("B ahead of its stamp");
+            txns[bu.first_txn+k].answered = 1;
+          end
+          if (bu.local_ans) begin
+            if (b.resp != 2'd2) fail("local write answer is not SLVERR");
+          end else if (bu.posted) begin
+            if (b.resp != 2'd0) fail("posted BRESP is not OKAY");
+            if (!bu.last_chunk_in) fail("posted B before its last chunk was queued");
+          end else if (all_sent && !bu.lenient) begin
+            if (int'(b.resp) != worst) fail($sformatf("BRESP %0d, expected worst %0d", b.resp, worst));
+          end else begin
+            if (!(int'(b.resp) == worst && all_sent) && b.resp < 2'd2) fail("BRESP of an unanswered write is not an error");
+          end
+          if (!bu.posted) np_open[bu.id]--;
+          bursts[bi].done = 1;
+          answered_bursts++;
+        end
+      end
+      r_ready <= chance(r_ready_pct);
+      b_ready <= chance(b_ready_pct);
+      if (events.unexpected) unexpected_seen++;
+      if (events.timeout) timeouts_seen++;
+    end
+  end
+
+  always @(posedge clk) if ($test$plusargs("trace") && cycle > 20 && cycle < 34)
+    $display("c%0d arv=%b arr=%b id=%0d len=%0d headv=%b txnv=%b rdy=%b su=%b npv=%b npr=%b busy=%b ucl=%b",
+      cycle, ar_valid, ar_ready, ar.id, ar.len, u_dut.u_rd.head_valid,
+      u_dut.u_rd.txn_valid_o, u_dut.u_rd.txn_ready_i, session_up, np_valid, np_ready, busy, unit_clk);
+
+  // ===========================================================================
+  // Session control
+  // ===========================================================================
+  task automatic end_session();
+    @(posedge clk);
+    session_end <= 1'b1;
+    session_up  <= 1'b0;
+    @(posedge clk);
+    session_end <= 1'b0;
+    foreach (bursts[i]) if (!bursts[i].done) bursts[i].lenient = 1;
+    foreach (far_q[i]) tag_busy[txns[far_q[i].txn].tag] = 0;
+    far_q.delete();
+    np_wr_txn = -1;
+    drops_done++;
+  endtask
+
+  // ===========================================================================
+  // Sequences
+  // ===========================================================================
+  task automatic wait_drained(int limit);
+    int waited = 0;
+    while (waited < limit && (answered_bursts < bursts.size() || busy)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (answered_bursts < bursts.size()) begin
+      fail($sformatf("%0d of %0d bursts answered", answered_bursts, bursts.size()));
+    end
+  endtask
+
+  task automatic make_simple(bit is_write, longint addr, int size, int cache, logic [63:0] strb);
+    burst_s bu;
+    bu.is_write = is_write;
+    bu.id = 3;
+    bu.addr = addr;
+    bu.len = 0;
+    bu.size = size;
+    bu.burst = 1;
+    bu.cache = cache;
+    bu.prot = 0;
+    bu.qos = 0;
+    bu.relaxed = 0;
+    bu.posted = 0;
+    bu.local_ans = 0;
+    bu.lenient = 0;
+    bu.last_chunk_in = 0;
+    bu.beats_out = 0;
+    bu.done = 0;
+    if (is_write) begin
+      logic [511:0] d;
+      for (int i = 0; i < 16; i++) d[i*32+:32] = $urandom;
+      bu.data.push_back(d);
+      bu.strb.push_back(strb);
+    end
+    bursts.push_back(bu);
+    split_burst(bursts.size() - 1);
+    if (is_write) begin
+      aw_todo.push_back(bursts.size() - 1);
+      w_todo.push_back(bursts.size() - 1);
+    end else begin
+      ar_todo.push_back(bursts.size() - 1);
+    end
+  endtask
+
+  task automatic measure_latency();
+    int lat_rd;
+    int lat_wr;
+    np_ready_pct = 100;
+    p_ready_pct = 100;
+    repeat (20) @(posedge clk);
+    np_first_at = -1;
+    make_simple(0, 64'h1000, 6, 0, '0);
+    while (np_first_at < 0) @(posedge clk);
+    lat_rd = int'(np_first_at - ar_taken_at);
+    $display("MEASURE %s ar_to_np_slot_cycles %0d", test_name, lat_rd);
+    repeat (200) @(posedge clk);
+    p_first_at = -1;
+    make_simple(1, 64'h2004, 2, 3, 64'hf0);
+    while (p_first_at < 0) @(posedge clk);
+    lat_wr = int'(p_first_at - w_taken_at);
+    $display("MEASURE %s w_to_p_slot_cycles %0d", test_name, lat_wr);
+    if (lat_rd > 2) fail($sformatf("AR to NP slot took %0d cycles", lat_rd));
+    if (lat_wr > 2) fail($sformatf("W to P slot took %0d cycles", lat_wr));
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    session_up = 1'b1;
+    session_end = 1'b0;
+    aw_valid = 1'b0;
+    w_valid = 1'b0;
+    ar_valid = 1'b0;
+    cpl_valid = 1'b0;
+    p_ready = 1'b0;
+    np_ready = 1'b0;
+    answered_bursts = 0;
+    releasing = 0;
+    drops_done = 0;
+    np_first_at = 0;
+    p_first_at = 0;
+    unexpected_sent = 0;
+    unexpected_seen = 0;
+    timeouts_seen = 0;
+    #1;
+    cpl_timeout = (timeout_cycles > 0) ? TIMEOUT_W'(timeout_cycles) : DEF_CPL_TIMEOUT;
+    withheld_left = withhold_count;
+    bogus_left = bogus_count;
+    u_watchdog.set_limit(2000000);
+    if (test_name == "session_down") session_up = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    if (latency_mode != 0) begin
+      measure_latency();
+      wait_drained(20000);
+    end else begin
+      for (int i = 0; i < long_reads; i++) make_burst(0, 1);
+      for (int i = 0; i < n_writes || i < n_reads; i++) begin
+        if (i < n_writes) make_burst(1, 0);
+        if (i < n_reads) make_burst(0, 0);
+      end
+      if (reset_at > 0) begin
+        repeat (reset_at) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        bursts.delete();
+        txns.delete();
+        exp_p.delete();
+        exp_npw.delete();
+        exp_rd.delete();
+        np_open.delete();
+        rd_order.delete();
+        wr_order.delete();
+        aw_todo.delete();
+        w_todo.delete();
+        ar_todo.delete();
+        foreach (tag_busy[t]) tag_busy[t] = 0;
+        answered_bursts = 0;
+        for (int i = 0; i < n_writes / 4; i++) begin
+          make_burst(1, 0);
+          make_burst(0, 0);
+        end
+        // Valid in the first cycle after reset
+        @(negedge clk);
+        releasing = 1;
+        @(posedge clk);
+        rst_n <= 1'b1;
+        @(negedge clk);
+        releasing = 0;
+      end
+      for (int d = 0; d < session_drops; d++) begin
+        repeat (300 + $urandom % 800) @(posedge clk);
+        end_session();
+        repeat (20 + $urandom % 100) @(posedge clk);
+        session_up <= 1'b1;
+      end
+      wait_drained(1500000);
+      if (test_name == "session_down") begin
+        foreach (bursts[i]) if (!bursts[i].local_ans) fail("burst carried while the session is down");
+      end
+    end
+
+    repeat (50) @(posedge clk);
+    if (exp_p.size() != 0) fail($sformatf("%0d P messages never sent", exp_p.size()));
+    if (exp_npw.size() != 0 || exp_rd.size() != 0) fail("NP messages never sent");
+    if (unexpected_seen != unexpected_sent) begin
+      fail($sformatf("%0d unexpected completions counted, %0d sent", unexpected_seen, unexpected_sent));
+    end
+    if (withhold_count > 0 && timeouts_seen < withhold_count) begin
+      fail($sformatf("%0d timeouts for %0d withheld completions", timeouts_seen, withhold_count));
+    end
+    if (tags_used != 0) fail($sformatf("%0d tags still used at the end", tags_used));
+    if (busy) fail("unit still busy at the end");
+    $display("INFO %s: %0d bursts, %0d cycles, %0d timeouts, %0d unexpected", test_name,
+             bursts.size(), cycle, timeouts_seen, unexpected_seen);
+    if (errors == 0) $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule
