@@ -72,7 +72,7 @@ module pyl_tl_req_rd
   assign last_txn = left <= 8'd15;
   assign aligned = head.ax.addr & ~((ADDR_MAX_W'(1) << head.ax.size) - ADDR_MAX_W'(1));
   assign txn_addr = (txn_q == '0) ? head.ax.addr
-                                  : aligned + (ADDR_MAX_W'(txn_q) << (head.ax.size + 3'd4));
+                                  : aligned + (ADDR_MAX_W'(txn_q) << (4'(head.ax.size) + 4'd4));
   assign go_local = head.local_answer || !session_up_i;
 
   assign txn_valid_o = head_valid && !go_local;

@@ -324,10 +324,12 @@ module pyl_tl_req_wr
   logic pb_fifo_ready;
   logic em_needs_pb;
   logic local_end;
+  logic last_txn;
 
   assign beat_here     = ctx_valid && w_head_valid;
   assign txn_end       = cur_beat == cur_txn_len;
   assign burst_end     = cur_left == '0;
+  assign last_txn = cur_left == 8'(cur_txn_len - cur_beat);
   assign chunk_close   = (4'(cur_chunk_beat) == bpc - 4'd1) || txn_end;
   assign em_needs_pb   = cur_posted && burst_end;
   assign local_end     = beat_here && cur_local && burst_end;
@@ -386,7 +388,7 @@ module pyl_tl_req_wr
         beat_d        = '0;
         txn_len_d     = (cur_left - 8'd1 > 8'd15) ? 4'd15 : 4'(cur_left - 8'd1);
         mask_d        = wrap_mask(cur_ax.burst, cur_ax.size, txn_len_d);
-        txn_addr_d    = aligned + (ADDR_MAX_W'(cur_txn + 4'd1) << (cur_ax.size + 3'd4));
+        txn_addr_d    = aligned + (ADDR_MAX_W'(cur_txn + 4'd1) << (4'(cur_ax.size) + 4'd4));
         chunk_beat_d  = '0;
         chunk_first_d = '0;
       end else begin
@@ -594,7 +596,7 @@ module pyl_tl_req_wr
       em_slot_q       <= msg_slot;
       em_first_q      <= first_msg;
       em_txn_last_q   <= txn_end;
-      em_burst_last_q <= burst_end;
+      em_burst_last_q <= last_txn;
       em_pb_q         <= em_needs_pb;
       em_id_q         <= cur_ax.id;
       em_relaxed_q    <= cur_ax.relaxed;

@@ -870,6 +870,13 @@ module tb_tl_req;
     return !diff[15];
   endfunction
 
+  // Answers taken at an edge count as outstanding for an AW at the same edge
+  int np_closed[$];
+
+  always @(negedge clk) begin
+    while (np_closed.size() > 0) np_open[np_closed.pop_front()]--;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       r_ready <= 1'b0;
@@ -942,7 +949,7 @@ module tb_tl_req;
           end else begin
             if (!(int'(b.resp) == worst && all_sent) && b.resp < 2'd2) fail("BRESP of an unanswered write is not an error");
           end
-          if (!bu.posted) np_open[bu.id]--;
+          if (!bu.posted) np_closed.push_back(bu.id);
           bursts[bi].done = 1;
           answered_bursts++;
         end
@@ -958,6 +965,17 @@ module tb_tl_req;
     $display("c%0d arv=%b arr=%b id=%0d len=%0d headv=%b txnv=%b rdy=%b su=%b npv=%b npr=%b busy=%b ucl=%b",
       cycle, ar_valid, ar_ready, ar.id, ar.len, u_dut.u_rd.head_valid,
       u_dut.u_rd.txn_valid_o, u_dut.u_rd.txn_ready_i, session_up, np_valid, np_ready, busy, unit_clk);
+
+  always @(posedge clk) if ($test$plusargs("trace2")) begin
+    if (u_dut.u_resp.issue && !u_dut.u_resp.is_read)
+      $display("c%0d resp write tag %0d local %0d burst_last %0d resp %0d", cycle, u_dut.u_resp.cur_q.tag,
+               u_dut.u_resp.cur_q.is_local, u_dut.u_resp.rs_info_i.burst_last, u_dut.u_resp.beat_resp);
+    if (u_dut.u_np.alloc_valid_o && u_dut.u_np.alloc_info_o.is_write)
+      $display("c%0d alloc write tag %0d id %0d burst_last %0d", cycle, u_dut.u_np.tag_next_i,
+               u_dut.u_np.alloc_info_o.id, u_dut.u_np.alloc_info_o.burst_last);
+    if (aw_valid && aw_ready) $display("c%0d AW burst %0d id %0d len %0d", cycle, aw_todo[0], aw.id, aw.len);
+    if (b_valid && b_ready) $display("c%0d B id %0d", cycle, b.id);
+  end
 
   // ===========================================================================
   // Session control
@@ -986,6 +1004,21 @@ module tb_tl_req;
     end
     if (answered_bursts < bursts.size()) begin
       fail($sformatf("%0d of %0d bursts answered", answered_bursts, bursts.size()));
+      $display("INFO todo aw %0d w %0d ar %0d, expected p %0d npw %0d rd %0d, far %0d, tags %0d",
+               aw_todo.size(), w_todo.size(), ar_todo.size(), exp_p.size(), exp_npw.size(),
+               exp_rd.size(), far_q.size(), tags_used);
+      $display("INFO wr active %0d em %0d np lock %0d out %0d rd head %0d arr %0d cur %0d beat %0d",
+               u_dut.u_wr.active_q, u_dut.u_wr.em_valid_q, u_dut.u_np.lock_q, u_dut.u_np.out_valid_q,
+               u_dut.u_rd.head_valid, u_dut.u_tags.arr_count, u_dut.u_resp.cur_valid_q,
+               u_dut.u_resp.beat_q);
+      $display("INFO cur tag %0d local %0d write %0d received %0d answered %0d list %0d room %0d",
+               u_dut.u_resp.cur_q.tag, u_dut.u_resp.cur_q.is_local, u_dut.u_resp.cur_q.is_write,
+               u_dut.u_resp.rs_received_i, u_dut.u_resp.rs_answered_i, u_dut.u_tags.list_count_q,
+               u_dut.u_tags.room_used);
+      foreach (rd_order[i]) if (rd_order[i].size() > 0) $display("INFO rd id %0d pending %0d first %0d beats_out %0d", i, rd_order[i].size(), rd_order[i][0], bursts[rd_order[i][0]].beats_out);
+      foreach (wr_order[i]) if (wr_order[i].size() > 0) $display("INFO wr id %0d pending %0d first %0d posted %0d", i, wr_order[i].size(), wr_order[i][0], bursts[wr_order[i][0]].posted);
+      foreach (far_q[i]) $display("INFO far txn %0d write %0d tag %0d ready %0d", far_q[i].txn,
+                                  far_q[i].is_write, txns[far_q[i].txn].tag, far_q[i].ready_at);
     end
   endtask
 
@@ -1115,7 +1148,7 @@ module tb_tl_req;
         repeat (20 + $urandom % 100) @(posedge clk);
         session_up <= 1'b1;
       end
-      wait_drained(1500000);
+      wait_drained(200000);
       if (test_name == "session_down") begin
         foreach (bursts[i]) if (!bursts[i].local_ans) fail("burst carried while the session is down");
       end
