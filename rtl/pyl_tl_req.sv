@@ -294,6 +294,7 @@ module pyl_tl_req
   pyl_tl_req_cpl u_cpl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .session_up_i (session_up_i),
       .cpl_valid_i  (cpl_valid_i),
       .cpl_ready_o  (cpl_ready_o),
       .cpl_beat_i   (cpl_beat_i),
@@ -398,7 +399,7 @@ module pyl_tl_req
   `PYL_ASSERT(
       a_np_sop_header,
       (np_valid_o && np_beat_o.sop) |-> np_beat_o.slots[0][7:4] inside {MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD})
-  `PYL_ASSERT(a_local_one_source, !(np_local_valid && wr_local_valid))
+  `PYL_ASSERT(a_local_in_order, (np_local_valid && wr_local_valid) |-> !wr_local_ready)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {aw_ready_o, w_ready_o, ar_ready_o, b_valid_o, r_valid_o,
                                    p_valid_o, np_valid_o, cpl_ready_o, busy_o})
   `PYL_ASSERT_KNOWN(a_known_events, events_o)

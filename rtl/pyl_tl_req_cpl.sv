@@ -9,6 +9,8 @@ module pyl_tl_req_cpl
     input logic clk_i,
     input logic rst_ni,
 
+    input logic session_up_i,
+
     input  logic      cpl_valid_i,
     output logic      cpl_ready_o,
     input  msg_beat_t cpl_beat_i,
@@ -250,7 +252,9 @@ module pyl_tl_req_cpl
     if (!rst_ni) begin
       unexpected_o <= 1'b0;
     end else begin
-      unexpected_o <= finish && !in_q.abort
+      // A completion that meets a session end belongs to the old session and
+      // is dropped without a count
+      unexpected_o <= finish && !in_q.abort && session_up_i
                    && (ctx_take_d == TAKE_BAD || (ctx_take_d == TAKE_GOOD && !count_ok));
     end
   end

@@ -203,6 +203,7 @@ module tb_tl_req;
     int     stamp[16];
     bit     beat_sent[16];
     bit     withheld;
+    longint sent_at;
   } txn_s;
 
   typedef struct {
@@ -638,6 +639,7 @@ module tb_tl_req;
   longint np_first_at;
   longint p_first_at;
   int     drops_done;
+  int     np_epoch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -671,10 +673,12 @@ module tb_tl_req;
       end
       if (np_valid && np_ready) begin
         if (np_beat.sop != (np_acc.size() == 0)) fail("NP sop out of place");
+        if (np_beat.sop) np_epoch = drops_done;
         for (int s = 0; s < int'(np_beat.count); s++) np_acc.push_back(np_beat.slots[s]);
         if (np_beat.eop) begin
           if (np_wr_txn >= 0 && np_acc[0][7:4] == 4'h6) fail("read between chunks of a write");
-          take_np_message(np_acc);
+          // The transmitter drops NP messages that meet a session end
+          if (session_up && np_epoch == drops_done) take_np_message(np_acc);
           np_acc.delete();
         end
       end
@@ -698,12 +702,14 @@ module tb_tl_req;
   bit    cpl_abort;
   int    cpl_stamp;
   int    withheld_left;
+  int    last_stamp;
   int    bogus_left;
 
   task automatic far_add(int ti, bit is_write);
     far_s f;
     f.txn = ti;
     f.is_write = is_write;
+    txns[ti].sent_at = longint'(cycle);
     f.ready_at = cycle + 4 + $urandom % (cpl_delay_max + 1);
     if (withheld_left > 0) begin
       withheld_left--;
@@ -723,9 +729,16 @@ module tb_tl_req;
     int ti = far_q[fi].txn;
     burst_s bu = bursts[txns[ti].burst];
     int tag = txns[ti].tag;
-    int stamp = (int'(p_done) + ($urandom % (stamp_ahead + 1))) & 16'hffff;
+    int stamp = next_stamp();
     bit late = txns[ti].withheld;
     slot_v h;
+    // Near the timeout the outcome is either, so the bench accepts both
+    if (timeout_cycles > 0 && longint'(cycle) - txns[ti].sent_at > longint'(timeout_cycles) - 40) begin
+      bursts[txns[ti].burst].lenient = 1;
+    end
+    if (timeout_cycles > 0 && longint'(cycle) - txns[ti].sent_at > longint'(timeout_cycles) * 2 + 40) begin
+      late = 1;
+    end
     cpl_msg.delete();
     if (far_q[fi].is_write) begin
       automatic int resp = pick_resp();
@@ -783,6 +796,15 @@ module tb_tl_req;
     cpl_stamp = stamp;
     cpl_abort = 0;
   endtask
+
+  // The receiver stamps in arrival order, so stamps never go back
+  function automatic int next_stamp();
+    int fresh = (int'(p_done) + ($urandom % (stamp_ahead + 1))) & 16'hffff;
+    logic [15:0] diff = 16'(fresh - last_stamp);
+    if (diff[15]) fresh = last_stamp;
+    last_stamp = fresh;
+    return fresh;
+  endfunction
 
   // Completion for a tag that is neither outstanding nor retired
   task automatic build_bogus();
@@ -956,7 +978,10 @@ module tb_tl_req;
       end
       r_ready <= chance(r_ready_pct);
       b_ready <= chance(b_ready_pct);
-      if (events.unexpected) unexpected_seen++;
+      if (events.unexpected) begin
+        unexpected_seen++;
+        if ($test$plusargs("trace2")) $display("c%0d unexpected counted", cycle);
+      end
       if (events.timeout) timeouts_seen++;
     end
   end
@@ -975,6 +1000,8 @@ module tb_tl_req;
                u_dut.u_np.alloc_info_o.id, u_dut.u_np.alloc_info_o.burst_last);
     if (aw_valid && aw_ready) $display("c%0d AW burst %0d id %0d len %0d", cycle, aw_todo[0], aw.id, aw.len);
     if (b_valid && b_ready) $display("c%0d B id %0d", cycle, b.id);
+    if (cpl_valid && cpl_ready) $display("c%0d CPL sop %0d eop %0d abort %0d hdr %h", cycle, cpl_beat.sop, cpl_beat.eop, cpl_beat.abort, cpl_beat.slots[0]);
+    if (session_end) $display("c%0d session end", cycle);
   end
 
   // ===========================================================================
@@ -987,7 +1014,8 @@ module tb_tl_req;
     @(posedge clk);
     session_end <= 1'b0;
     foreach (bursts[i]) if (!bursts[i].done) bursts[i].lenient = 1;
-    foreach (far_q[i]) tag_busy[txns[far_q[i].txn].tag] = 0;
+    foreach (tag_busy[t]) tag_busy[t] = 0;
+    if (cpl_msg.size() > 0) cpl_abort = 1;
     far_q.delete();
     np_wr_txn = -1;
     drops_done++;
@@ -1093,6 +1121,7 @@ module tb_tl_req;
     np_first_at = 0;
     p_first_at = 0;
     unexpected_sent = 0;
+    last_stamp = 0;
     unexpected_seen = 0;
     timeouts_seen = 0;
     #1;
