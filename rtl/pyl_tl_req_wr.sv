@@ -329,7 +329,7 @@ module pyl_tl_req_wr
   assign beat_here     = ctx_valid && w_head_valid;
   assign txn_end       = cur_beat == cur_txn_len;
   assign burst_end     = cur_left == '0;
-  assign last_txn = cur_left == 8'(cur_txn_len - cur_beat);
+  assign last_txn      = cur_left == 8'(cur_txn_len - cur_beat);
   assign chunk_close   = (4'(cur_chunk_beat) == bpc - 4'd1) || txn_end;
   assign em_needs_pb   = cur_posted && burst_end;
   assign local_end     = beat_here && cur_local && burst_end;

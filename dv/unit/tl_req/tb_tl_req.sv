@@ -47,6 +47,7 @@ module tb_tl_req;
   int    reset_at;
   int    long_reads;
   int    latency_mode;
+  int    stream_writes;
   int    errors;
 
   initial begin
@@ -71,6 +72,7 @@ module tb_tl_req;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("long_reads=%d", long_reads)) long_reads = 0;
     if (!$value$plusargs("latency=%d", latency_mode)) latency_mode = 0;
+    if (!$value$plusargs("stream=%d", stream_writes)) stream_writes = 0;
     void'($urandom(seed));
     errors = 0;
   end
@@ -88,38 +90,38 @@ module tb_tl_req;
   // ===========================================================================
   // Unit under test, on its own gated clock
   // ===========================================================================
-  logic               aw_valid;
-  logic               aw_ready;
-  axi_ax_t            aw;
-  logic               w_valid;
-  logic               w_ready;
-  axi_w_t             w;
-  logic               b_valid;
-  logic               b_ready;
-  axi_b_t             b;
-  logic               ar_valid;
-  logic               ar_ready;
-  axi_ax_t            ar;
-  logic               r_valid;
-  logic               r_ready;
-  axi_r_t             r;
-  logic               p_valid;
-  logic               p_ready;
-  msg_beat_t          p_beat;
-  logic               np_valid;
-  logic               np_ready;
-  msg_beat_t          np_beat;
-  logic               cpl_valid;
-  logic               cpl_ready;
-  msg_beat_t          cpl_beat;
-  logic [STAMP_W-1:0] p_done;
-  logic               session_up;
-  logic               session_end;
-  logic [TIMEOUT_W-1:0] cpl_timeout;
-  logic [7:0]         tags_used;
-  req_events_t        events;
-  logic               busy;
-  logic               unit_clk;
+  logic                        aw_valid;
+  logic                        aw_ready;
+  axi_ax_t                     aw;
+  logic                        w_valid;
+  logic                        w_ready;
+  axi_w_t                      w;
+  logic                        b_valid;
+  logic                        b_ready;
+  axi_b_t                      b;
+  logic                        ar_valid;
+  logic                        ar_ready;
+  axi_ax_t                     ar;
+  logic                        r_valid;
+  logic                        r_ready;
+  axi_r_t                      r;
+  logic                        p_valid;
+  logic                        p_ready;
+  msg_beat_t                   p_beat;
+  logic                        np_valid;
+  logic                        np_ready;
+  msg_beat_t                   np_beat;
+  logic                        cpl_valid;
+  logic                        cpl_ready;
+  msg_beat_t                   cpl_beat;
+  logic        [  STAMP_W-1:0] p_done;
+  logic                        session_up;
+  logic                        session_end;
+  logic        [TIMEOUT_W-1:0] cpl_timeout;
+  logic        [          7:0] tags_used;
+  req_events_t                 events;
+  logic                        busy;
+  logic                        unit_clk;
 
   pyl_clk_gate u_gate (
       .clk_i    (clk),
@@ -170,24 +172,24 @@ module tb_tl_req;
   typedef logic [127:0] slot_v;
 
   typedef struct {
-    bit          is_write;
-    int          id;
-    longint      addr;
-    int          len;
-    int          size;
-    int          burst;
-    int          cache;
-    int          prot;
-    int          qos;
-    bit          relaxed;
-    bit          posted;
-    bit          local_ans;
-    bit          lenient;
-    bit          last_chunk_in;
-    int          first_txn;
-    int          ntxn;
-    int          beats_out;
-    bit          done;
+    bit           is_write;
+    int           id;
+    longint       addr;
+    int           len;
+    int           size;
+    int           burst;
+    int           cache;
+    int           prot;
+    int           qos;
+    bit           relaxed;
+    bit           posted;
+    bit           local_ans;
+    bit           lenient;
+    bit           last_chunk_in;
+    int           first_txn;
+    int           ntxn;
+    int           beats_out;
+    bit           done;
     logic [511:0] data[$];
     logic [63:0]  strb[$];
   } burst_s;
@@ -213,17 +215,17 @@ module tb_tl_req;
     bit    last;
   } msg_s;
 
-  burst_s bursts[$];
-  txn_s   txns[$];
-  msg_s   exp_p[$];
-  msg_s   exp_npw[$];
-  int     exp_rd[$];
-  int     np_open[int];
-  int     rd_order[int][$];
-  int     wr_order[int][$];
-  int     aw_todo[$];
-  int     w_todo[$];
-  int     ar_todo[$];
+  burst_s bursts          [$];
+  txn_s   txns            [$];
+  msg_s   exp_p           [$];
+  msg_s   exp_npw         [$];
+  int     exp_rd          [$];
+  int     np_open         [int];
+  int     rd_order        [int] [$];
+  int     wr_order        [int] [$];
+  int     aw_todo         [$];
+  int     w_todo          [$];
+  int     ar_todo         [$];
   int     answered_bursts;
   int     unexpected_sent;
   int     unexpected_seen;
@@ -345,16 +347,26 @@ module tb_tl_req;
         end
         if (bu.posted) mtype = (c0 == 0) ? 4'h0 : 4'h1;
         else mtype = (c0 == 0) ? 4'h4 : 4'h5;
-        h = make_header(data.size() + (full ? 0 : 1), mtype, 0, bu.id, c0, cnt, c0 + cnt == nb,
-                        !full, bu.relaxed, bu.qos);
-        if (c0 == 0) h = add_request(h, txns[ti].axlen, bu.size, bu.burst, bu.cache, bu.prot,
-                                     txns[ti].addr);
+        h = make_header(
+            data.size() + (full ? 0 : 1),
+            mtype,
+            0,
+            bu.id,
+            c0,
+            cnt,
+            c0 + cnt == nb,
+            !full,
+            bu.relaxed,
+            bu.qos
+        );
+        if (c0 == 0)
+          h = add_request(h, txns[ti].axlen, bu.size, bu.burst, bu.cache, bu.prot, txns[ti].addr);
         m.slots.push_back(h);
         if (!full) m.slots.push_back(mask);
         foreach (data[i]) m.slots.push_back(data[i]);
-        m.txn = ti;
+        m.txn   = ti;
         m.first = c0 == 0;
-        m.last = c0 + cnt == nb;
+        m.last  = c0 + cnt == nb;
         if (bu.posted) exp_p.push_back(m);
         else exp_npw.push_back(m);
       end
@@ -377,8 +389,8 @@ module tb_tl_req;
     bu.burst = ($urandom % 4 == 0) ? 0 : (($urandom % 4 == 0) ? 2 : 1);
     if (long_read) begin
       bu.burst = 1;
-      bu.len = 255;
-      bu.size = (bu.size > 4) ? 4 : bu.size;
+      bu.len   = 255;
+      bu.size  = (bu.size > 4) ? 4 : bu.size;
     end else if (bu.burst == 2) begin
       bu.len = (2 << ($urandom % 4)) - 1;
     end else if (bu.burst == 0) begin
@@ -391,11 +403,11 @@ module tb_tl_req;
       endcase
     end
     bytes = 1 << bu.size;
-    span = (bu.burst == 0) ? bytes : (bu.len + 1) * bytes;
+    span  = (bu.burst == 0) ? bytes : (bu.len + 1) * bytes;
     while (span > 4096) begin
       bu.size--;
       bytes = 1 << bu.size;
-      span = (bu.len + 1) * bytes;
+      span  = (bu.len + 1) * bytes;
     end
     page = longint'($urandom % 4096) << 12;
     if (bu.burst == 2) begin
@@ -492,12 +504,23 @@ module tb_tl_req;
       // Next values
       if (!aw_valid || aw_ready) begin
         aw_valid <= 1'b0;
-        if (aw_todo.size() > 0 && !(aw_valid && aw_ready && aw_todo.size() == 0) && (chance(60) || latency_mode != 0)) begin
+        if (aw_todo.size() > 0 && !(aw_valid && aw_ready && aw_todo.size() == 0) && (chance(
+                60
+            ) || latency_mode != 0)) begin
           automatic burst_s bu = bursts[aw_todo[0]];
           aw_valid <= 1'b1;
-          aw <= '{id: 16'(bu.id), addr: 64'(bu.addr), len: 8'(bu.len), size: 3'(bu.size),
-                  burst: 2'(bu.burst), lock: 1'b0, cache: 4'(bu.cache), prot: 3'(bu.prot),
-                  qos: 4'(bu.qos), relaxed: bu.relaxed};
+          aw <= '{
+              id: 16'(bu.id),
+              addr: 64'(bu.addr),
+              len: 8'(bu.len),
+              size: 3'(bu.size),
+              burst: 2'(bu.burst),
+              lock: 1'b0,
+              cache: 4'(bu.cache),
+              prot: 3'(bu.prot),
+              qos: 4'(bu.qos),
+              relaxed: bu.relaxed
+          };
         end
       end
       if (!w_valid || w_ready) begin
@@ -513,9 +536,18 @@ module tb_tl_req;
         if (ar_todo.size() > 0 && (chance(60) || latency_mode != 0)) begin
           automatic burst_s bu = bursts[ar_todo[0]];
           ar_valid <= 1'b1;
-          ar <= '{id: 16'(bu.id), addr: 64'(bu.addr), len: 8'(bu.len), size: 3'(bu.size),
-                  burst: 2'(bu.burst), lock: 1'b0, cache: 4'(bu.cache), prot: 3'(bu.prot),
-                  qos: 4'(bu.qos), relaxed: bu.relaxed};
+          ar <= '{
+              id: 16'(bu.id),
+              addr: 64'(bu.addr),
+              len: 8'(bu.len),
+              size: 3'(bu.size),
+              burst: 2'(bu.burst),
+              lock: 1'b0,
+              cache: 4'(bu.cache),
+              prot: 3'(bu.prot),
+              qos: 4'(bu.qos),
+              relaxed: bu.relaxed
+          };
         end
       end
     end
@@ -535,8 +567,18 @@ module tb_tl_req;
 
   task automatic check_msg(string port, slot_v got[$], msg_s m, bit mask_tag);
     if (got.size() != m.slots.size()) begin
-      fail($sformatf("%s message of %0d slots, expected %0d (header %s, expected %s)", port,
-                     got.size(), m.slots.size(), hex(got[0]), hex(m.slots[0])));
+      fail($sformatf(
+           "%s message of %0d slots, expected %0d (header %s, expected %s)",
+           port,
+           got.size(),
+           m.slots.size(),
+           hex(
+               got[0]
+           ),
+           hex(
+               m.slots[0]
+           )
+           ));
       return;
     end
     foreach (got[i]) begin
@@ -550,7 +592,7 @@ module tb_tl_req;
   endtask
 
   function automatic slot_v read_header(int ti);
-    slot_v e;
+    slot_v  e;
     burst_s bu = bursts[txns[ti].burst];
     e = make_header(0, 4'h6, 0, bu.id, 0, 0, 0, 0, bu.relaxed, bu.qos);
     return add_request(e, txns[ti].axlen, bu.size, bu.burst, bu.cache, bu.prot, txns[ti].addr);
@@ -594,7 +636,7 @@ module tb_tl_req;
         return;
       end
       ti = exp_rd.pop_front();
-      e = read_header(ti);
+      e  = read_header(ti);
       begin
         msg_s m;
         m.slots.push_back(e);
@@ -604,7 +646,7 @@ module tb_tl_req;
       else if (tag_busy[tag]) fail($sformatf("tag %0d reused while outstanding", tag));
       else begin
         tag_busy[tag] = 1;
-        txns[ti].tag = tag;
+        txns[ti].tag  = tag;
         txns[ti].sent = 1;
         far_add(ti, 0);
       end
@@ -620,7 +662,7 @@ module tb_tl_req;
         if (np_wr_txn >= 0) fail("NP write message of another transaction between chunks");
         if (tag >= 64 || tag_busy[tag]) fail($sformatf("bad write tag %0d", tag));
         else begin
-          tag_busy[tag] = 1;
+          tag_busy[tag]   = 1;
           txns[m.txn].tag = tag;
         end
         np_wr_txn = m.txn;
@@ -639,6 +681,8 @@ module tb_tl_req;
   longint np_first_at;
   longint p_first_at;
   int     drops_done;
+  int     p_slots;
+  longint p_last_at;
   int     np_epoch;
 
   always @(posedge clk) begin
@@ -654,6 +698,10 @@ module tb_tl_req;
       np_free_down = !session_up && (!np_valid || (np_ready && np_beat.eop));
       if (np_valid && np_first_at < 0) np_first_at = longint'(cycle);
       if (p_valid && p_first_at < 0) p_first_at = longint'(cycle);
+      if (p_valid && p_ready) begin
+        p_slots += int'(p_beat.count);
+        p_last_at = longint'(cycle);
+      end
       if (p_valid && p_ready) begin
         if (p_beat.sop != (p_acc.size() == 0)) fail("P sop out of place");
         for (int s = 0; s < int'(p_beat.count); s++) p_acc.push_back(p_beat.slots[s]);
@@ -761,10 +809,20 @@ module tb_tl_req;
       while (first < 16 && txns[ti].beat_sent[first]) first++;
       if (late) first = txns[ti].resp[15];
       left = txns[ti].axlen + 1 - first;
-      cnt = 1 + $urandom % ((left < bpc) ? left : bpc);
+      cnt  = 1 + $urandom % ((left < bpc) ? left : bpc);
       if (chance(50)) cnt = (left < bpc) ? left : bpc;
-      h = make_header(cnt * spb, 4'h9, tag, bu.id, first, cnt, first + cnt == txns[ti].axlen + 1,
-                      0, bu.relaxed, bu.qos);
+      h = make_header(
+          cnt * spb,
+          4'h9,
+          tag,
+          bu.id,
+          first,
+          cnt,
+          first + cnt == txns[ti].axlen + 1,
+          0,
+          bu.relaxed,
+          bu.qos
+      );
       for (int j = 0; j < cnt; j++) begin
         automatic int n = first + j;
         automatic int resp = pick_resp();
@@ -866,12 +924,12 @@ module tb_tl_req;
         for (int s = 0; s < 4; s++) begin
           if (cpl_pos + s < cpl_msg.size()) mb.slots[s] = cpl_msg[cpl_pos+s];
         end
-        mb.sop = cpl_pos == 0;
-        mb.eop = rest <= 4;
+        mb.sop   = cpl_pos == 0;
+        mb.eop   = rest <= 4;
         mb.abort = mb.eop && cpl_abort;
         mb.stamp = 16'(cpl_stamp);
         cpl_valid <= 1'b1;
-        cpl_beat <= mb;
+        cpl_beat  <= mb;
       end else begin
         cpl_valid <= 1'b0;
       end
@@ -923,16 +981,20 @@ module tb_tl_req;
             if (r.data[(lane+i)*8+:8] !== mem_byte(base + i)) data_ok = 0;
             if (r.data[(lane+i)*8+:8] !== 8'h00) zero_ok = 0;
           end
-          if (r.last != (g == bu.len)) fail($sformatf("RLAST %0d on beat %0d of %0d", r.last, g, bu.len));
+          if (r.last != (g == bu.len))
+            fail($sformatf("RLAST %0d on beat %0d of %0d", r.last, g, bu.len));
           if (!bu.local_ans && txns[ti].beat_sent[n] && !bu.lenient) begin
-            if (int'(r.resp) != txns[ti].resp[n]) fail($sformatf("RRESP %0d, expected %0d", r.resp, txns[ti].resp[n]));
+            if (int'(r.resp) != txns[ti].resp[n])
+              fail($sformatf("RRESP %0d, expected %0d", r.resp, txns[ti].resp[n]));
             if (!data_ok) fail($sformatf("R data wrong on beat %0d of burst %0d", g, bi));
             if (!bu.relaxed && !stamp_ok(txns[ti].stamp[n])) fail("R beat ahead of its stamp");
           end else if (!bu.local_ans && txns[ti].beat_sent[n] && r.resp != 2'd2) begin
-            if (int'(r.resp) != txns[ti].resp[n] || !data_ok) fail("R beat neither data nor SLVERR");
+            if (int'(r.resp) != txns[ti].resp[n] || !data_ok)
+              fail("R beat neither data nor SLVERR");
           end else if (!(bu.local_ans || txns[ti].beat_sent[n]) || r.resp == 2'd2) begin
             if (r.resp != 2'd2 || !zero_ok) begin
-              if (!(txns[ti].beat_sent[n] && data_ok)) fail($sformatf("R beat %0d of burst %0d without data is not SLVERR/0", g, bi));
+              if (!(txns[ti].beat_sent[n] && data_ok))
+                fail($sformatf("R beat %0d of burst %0d without data is not SLVERR/0", g, bi));
             end
           end
           bursts[bi].beats_out++;
@@ -958,7 +1020,8 @@ module tb_tl_req;
             automatic txn_s t = txns[bu.first_txn+k];
             if (t.beat_sent[0]) worst = (t.resp[0] > worst) ? t.resp[0] : worst;
             else all_sent = 0;
-            if (t.beat_sent[0] && !bu.relaxed && !stamp_ok(t.stamp[0])) fail("B ahead of its stamp");
+            if (t.beat_sent[0] && !bu.relaxed && !stamp_ok(t.stamp[0]))
+              fail("B ahead of its stamp");
             txns[bu.first_txn+k].answered = 1;
           end
           if (bu.local_ans) begin
@@ -967,9 +1030,11 @@ module tb_tl_req;
             if (b.resp != 2'd0) fail("posted BRESP is not OKAY");
             if (!bu.last_chunk_in) fail("posted B before its last chunk was queued");
           end else if (all_sent && !bu.lenient) begin
-            if (int'(b.resp) != worst) fail($sformatf("BRESP %0d, expected worst %0d", b.resp, worst));
+            if (int'(b.resp) != worst)
+              fail($sformatf("BRESP %0d, expected worst %0d", b.resp, worst));
           end else begin
-            if (!(int'(b.resp) == worst && all_sent) && b.resp < 2'd2) fail("BRESP of an unanswered write is not an error");
+            if (!(int'(b.resp) == worst && all_sent) && b.resp < 2'd2)
+              fail("BRESP of an unanswered write is not an error");
           end
           if (!bu.posted) np_closed.push_back(bu.id);
           bursts[bi].done = 1;
@@ -978,30 +1043,9 @@ module tb_tl_req;
       end
       r_ready <= chance(r_ready_pct);
       b_ready <= chance(b_ready_pct);
-      if (events.unexpected) begin
-        unexpected_seen++;
-        if ($test$plusargs("trace2")) $display("c%0d unexpected counted", cycle);
-      end
+      if (events.unexpected) unexpected_seen++;
       if (events.timeout) timeouts_seen++;
     end
-  end
-
-  always @(posedge clk) if ($test$plusargs("trace") && cycle > 20 && cycle < 34)
-    $display("c%0d arv=%b arr=%b id=%0d len=%0d headv=%b txnv=%b rdy=%b su=%b npv=%b npr=%b busy=%b ucl=%b",
-      cycle, ar_valid, ar_ready, ar.id, ar.len, u_dut.u_rd.head_valid,
-      u_dut.u_rd.txn_valid_o, u_dut.u_rd.txn_ready_i, session_up, np_valid, np_ready, busy, unit_clk);
-
-  always @(posedge clk) if ($test$plusargs("trace2")) begin
-    if (u_dut.u_resp.issue && !u_dut.u_resp.is_read)
-      $display("c%0d resp write tag %0d local %0d burst_last %0d resp %0d", cycle, u_dut.u_resp.cur_q.tag,
-               u_dut.u_resp.cur_q.is_local, u_dut.u_resp.rs_info_i.burst_last, u_dut.u_resp.beat_resp);
-    if (u_dut.u_np.alloc_valid_o && u_dut.u_np.alloc_info_o.is_write)
-      $display("c%0d alloc write tag %0d id %0d burst_last %0d", cycle, u_dut.u_np.tag_next_i,
-               u_dut.u_np.alloc_info_o.id, u_dut.u_np.alloc_info_o.burst_last);
-    if (aw_valid && aw_ready) $display("c%0d AW burst %0d id %0d len %0d", cycle, aw_todo[0], aw.id, aw.len);
-    if (b_valid && b_ready) $display("c%0d B id %0d", cycle, b.id);
-    if (cpl_valid && cpl_ready) $display("c%0d CPL sop %0d eop %0d abort %0d hdr %h", cycle, cpl_beat.sop, cpl_beat.eop, cpl_beat.abort, cpl_beat.slots[0]);
-    if (session_end) $display("c%0d session end", cycle);
   end
 
   // ===========================================================================
@@ -1035,18 +1079,32 @@ module tb_tl_req;
       $display("INFO todo aw %0d w %0d ar %0d, expected p %0d npw %0d rd %0d, far %0d, tags %0d",
                aw_todo.size(), w_todo.size(), ar_todo.size(), exp_p.size(), exp_npw.size(),
                exp_rd.size(), far_q.size(), tags_used);
-      $display("INFO wr active %0d em %0d np lock %0d out %0d rd head %0d arr %0d cur %0d beat %0d",
-               u_dut.u_wr.active_q, u_dut.u_wr.em_valid_q, u_dut.u_np.lock_q, u_dut.u_np.out_valid_q,
-               u_dut.u_rd.head_valid, u_dut.u_tags.arr_count, u_dut.u_resp.cur_valid_q,
-               u_dut.u_resp.beat_q);
-      $display("INFO cur tag %0d local %0d write %0d received %0d answered %0d list %0d room %0d",
-               u_dut.u_resp.cur_q.tag, u_dut.u_resp.cur_q.is_local, u_dut.u_resp.cur_q.is_write,
-               u_dut.u_resp.rs_received_i, u_dut.u_resp.rs_answered_i, u_dut.u_tags.list_count_q,
-               u_dut.u_tags.room_used);
-      foreach (rd_order[i]) if (rd_order[i].size() > 0) $display("INFO rd id %0d pending %0d first %0d beats_out %0d", i, rd_order[i].size(), rd_order[i][0], bursts[rd_order[i][0]].beats_out);
-      foreach (wr_order[i]) if (wr_order[i].size() > 0) $display("INFO wr id %0d pending %0d first %0d posted %0d", i, wr_order[i].size(), wr_order[i][0], bursts[wr_order[i][0]].posted);
-      foreach (far_q[i]) $display("INFO far txn %0d write %0d tag %0d ready %0d", far_q[i].txn,
-                                  far_q[i].is_write, txns[far_q[i].txn].tag, far_q[i].ready_at);
+      foreach (rd_order[i])
+      if (rd_order[i].size() > 0)
+        $display(
+            "INFO rd id %0d pending %0d first %0d beats_out %0d",
+            i,
+            rd_order[i].size(),
+            rd_order[i][0],
+            bursts[rd_order[i][0]].beats_out
+        );
+      foreach (wr_order[i])
+      if (wr_order[i].size() > 0)
+        $display(
+            "INFO wr id %0d pending %0d first %0d posted %0d",
+            i,
+            wr_order[i].size(),
+            wr_order[i][0],
+            bursts[wr_order[i][0]].posted
+        );
+      foreach (far_q[i])
+      $display(
+          "INFO far txn %0d write %0d tag %0d ready %0d",
+          far_q[i].txn,
+          far_q[i].is_write,
+          txns[far_q[i].txn].tag,
+          far_q[i].ready_at
+      );
     end
   endtask
 
@@ -1088,7 +1146,7 @@ module tb_tl_req;
     int lat_rd;
     int lat_wr;
     np_ready_pct = 100;
-    p_ready_pct = 100;
+    p_ready_pct  = 100;
     repeat (20) @(posedge clk);
     np_first_at = -1;
     make_simple(0, 64'h1000, 6, 0, '0);
@@ -1133,7 +1191,29 @@ module tb_tl_req;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    if (latency_mode != 0) begin
+    if (stream_writes > 0) begin
+      // 128-byte posted writes back to back, every port ready
+      latency_mode = 1;
+      p_ready_pct  = 100;
+      r_ready_pct  = 100;
+      b_ready_pct  = 100;
+      repeat (10) @(posedge clk);
+      p_slots = 0;
+      p_first_at = -1;
+      for (int i = 0; i < stream_writes; i++) begin
+        make_simple(1, 64'h10000 + 128 * i, 6, 3, '1);
+        bursts[$].len = 1;
+        bursts[$].data.push_back(bursts[$].data[0] ^ {16{32'h5a5a_0f0f}});
+        bursts[$].strb.push_back('1);
+        txns.delete(txns.size() - 1);
+        split_burst(bursts.size() - 1);
+      end
+      wait_drained(50000);
+      $display("MEASURE %s posted_128B_slots_per_cycle %0.2f", test_name,
+               real'(p_slots) / real'(p_last_at - p_first_at + 1));
+      if (real'(p_slots) / real'(p_last_at - p_first_at + 1) < 2.9)
+        fail("posted write stream below 3 slots a cycle");
+    end else if (latency_mode != 0) begin
       measure_latency();
       wait_drained(20000);
     end else begin
@@ -1179,7 +1259,8 @@ module tb_tl_req;
       end
       wait_drained(200000);
       if (test_name == "session_down") begin
-        foreach (bursts[i]) if (!bursts[i].local_ans) fail("burst carried while the session is down");
+        foreach (bursts[i])
+        if (!bursts[i].local_ans) fail("burst carried while the session is down");
       end
     end
 
@@ -1187,7 +1268,8 @@ module tb_tl_req;
     if (exp_p.size() != 0) fail($sformatf("%0d P messages never sent", exp_p.size()));
     if (exp_npw.size() != 0 || exp_rd.size() != 0) fail("NP messages never sent");
     if (unexpected_seen != unexpected_sent) begin
-      fail($sformatf("%0d unexpected completions counted, %0d sent", unexpected_seen, unexpected_sent));
+      fail($sformatf(
+           "%0d unexpected completions counted, %0d sent", unexpected_seen, unexpected_sent));
     end
     if (withhold_count > 0 && timeouts_seen < withhold_count) begin
       fail($sformatf("%0d timeouts for %0d withheld completions", timeouts_seen, withhold_count));
