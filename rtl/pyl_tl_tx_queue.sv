@@ -53,12 +53,9 @@ module pyl_tl_tx_queue
   localparam int unsigned HDR_CNT_W = HDR_IDX_W + 1;
   localparam int unsigned MSG_CNT_W = HDR_CNT_W + 1;
 
-  // Header entry, one per whole message
+  // Header entry, one per whole message, beside the header slot array
   typedef struct packed {
     logic [LEN_W-1:0]   len;
-    logic [3:0]         mtype;
-    logic               last;
-    logic               relaxed;
     logic [STAMP_W-1:0] stamp;
   } entry_t;
 
@@ -71,9 +68,10 @@ module pyl_tl_tx_queue
 
   logic open_d, open_q;
   logic [LEN_W-1:0] open_len_d, open_len_q;
-  hdr_common_t open_hdr_d, open_hdr_q;
+  logic [LEN_W-1:0] tail_d, tail_q;
 
   entry_t entry_q[HDR_DEPTH];
+  slot_t header_q[HDR_DEPTH];
   logic [HDR_IDX_W-1:0] hdr_wr_q;
   logic [HDR_IDX_W-1:0] hdr_rd_q;
   logic [HDR_CNT_W-1:0] hdr_count_d, hdr_count_q;
@@ -88,38 +86,30 @@ module pyl_tl_tx_queue
   logic pop;
   logic drop;
   entry_t head;
+  slot_t head_slot;
+  hdr_common_t head_hdr;
   entry_t push_entry;
-  hdr_common_t beat_hdr;
   logic [LEN_W-1:0] push_len;
+  logic [ADV_W-1:0] data_advance;
 
   // ===========================================================================
   // Write side
   // ===========================================================================
   assign accept   = valid_i && ready_q;
   assign push     = accept && beat_i.eop;
-  assign beat_hdr = hdr_common_t'(beat_i.slots[0][$bits(hdr_common_t)-1:0]);
-  assign push_len = (beat_i.sop ? LEN_W'(0) : open_len_q) + LEN_W'(beat_i.count);
+  assign push_len = (beat_i.sop ? LEN_W'(1) : open_len_q) + LEN_W'(beat_i.count);
 
   always_comb begin
     open_d     = open_q;
     open_len_d = open_len_q;
-    open_hdr_d = open_hdr_q;
     if (accept) begin
       open_d     = !beat_i.eop;
       open_len_d = push_len;
-      if (beat_i.sop) begin
-        open_hdr_d = beat_hdr;
-      end
     end
   end
 
-  always_comb begin
-    push_entry.len     = push_len;
-    push_entry.mtype   = beat_i.sop ? beat_hdr.mtype : open_hdr_q.mtype;
-    push_entry.last    = beat_i.sop ? beat_hdr.last : open_hdr_q.last;
-    push_entry.relaxed = beat_i.sop ? beat_hdr.relaxed : open_hdr_q.relaxed;
-    push_entry.stamp   = stamp_i;
-  end
+  assign push_entry.len   = push_len;
+  assign push_entry.stamp = stamp_i;
 
   assign wr_ptr_d    = wr_ptr_q + PTR_W'(accept ? beat_i.count : '0);
   assign sop_count_d = sop_count_q + MSG_CNT_W'(accept && beat_i.sop);
@@ -178,17 +168,47 @@ module pyl_tl_tx_queue
     assign bank_out[bank] = forward_q[bank] ? forward_data_q[bank] : bank_rdata[bank];
   end
 
-  // Window of four consecutive slots from the read pointer
+  // Window of four message slots from the read point. The data ring holds no
+  // headers, so the head header is placed after the tail of the message in
+  // progress and the ring slots after it move up one lane.
+  slot_t [BEAT_SLOTS-1:0] ring_slots;
+
   for (genvar lane = 0; lane < BEAT_SLOTS; lane++) begin : g_window
     logic [BANK_W-1:0] bank_sel;
-    assign bank_sel       = rd_ptr_q[BANK_W-1:0] + BANK_W'(lane);
-    assign window_o[lane] = bank_out[bank_sel];
+    assign bank_sel         = rd_ptr_q[BANK_W-1:0] + BANK_W'(lane);
+    assign ring_slots[lane] = bank_out[bank_sel];
+  end
+
+  for (genvar lane = 0; lane < BEAT_SLOTS; lane++) begin : g_lane
+    if (lane == 0) begin : g_first
+      assign window_o[lane] = (tail_q == '0) ? head_slot : ring_slots[lane];
+    end else begin : g_later
+      always_comb begin
+        if (LEN_W'(lane) < tail_q) begin
+          window_o[lane] = ring_slots[lane];
+        end else if (LEN_W'(lane) == tail_q) begin
+          window_o[lane] = head_slot;
+        end else begin
+          window_o[lane] = ring_slots[lane-1];
+        end
+      end
+    end
   end
 
   // ===========================================================================
   // Header FIFO
   // ===========================================================================
-  assign head = entry_q[hdr_rd_q];
+  assign head      = entry_q[hdr_rd_q];
+  assign head_slot = header_q[hdr_rd_q];
+  assign head_hdr  = hdr_common_t'(head_slot[$bits(hdr_common_t)-1:0]);
+
+  // The header slot takes its entry at sop. The ready rule leaves that entry
+  // free, and it stays out of the count until the eop beat.
+  always_ff @(posedge clk_i) begin
+    if (accept && beat_i.sop) begin
+      header_q[hdr_wr_q] <= beat_i.hdr;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (push) begin
@@ -203,7 +223,7 @@ module pyl_tl_tx_queue
   logic               stamp_met;
 
   assign stamp_gap = released_i - head.stamp;
-  assign stamp_met = head.relaxed || !stamp_gap[STAMP_W-1];
+  assign stamp_met = head_hdr.relaxed || !stamp_gap[STAMP_W-1];
 
   // ===========================================================================
   // Session end drops
@@ -217,7 +237,7 @@ module pyl_tl_tx_queue
   logic drop_ready;
 
   assign visible      = hdr_count_q != '0;
-  assign head_is_data = head.mtype == DATA_TYPE;
+  assign head_is_data = head_hdr.mtype == DATA_TYPE;
   assign drop_ready   = visible && !hold_i;
   assign drop         = drop_ready && (drop_count_q != '0 || (drop_data_q && head_is_data));
   assign pop          = start_i || drop;
@@ -229,7 +249,7 @@ module pyl_tl_tx_queue
     drop_data_d  = drop_data_q;
     if (drop && drop_count_q != '0) begin
       drop_count_d = drop_count_q - MSG_CNT_W'(1);
-    end else if (drop_ready && drop_data_q && (!head_is_data || head.last)) begin
+    end else if (drop_ready && drop_data_q && (!head_is_data || head_hdr.last)) begin
       drop_data_d = 1'b0;
     end
     if (session_end_i) begin
@@ -241,7 +261,9 @@ module pyl_tl_tx_queue
   // ===========================================================================
   // Read side
   // ===========================================================================
-  assign rd_ptr_d    = rd_ptr_q + PTR_W'(advance_i) + PTR_W'(drop ? head.len : '0);
+  assign data_advance = advance_i - ADV_W'(start_i);
+  assign rd_ptr_d = rd_ptr_q + PTR_W'(data_advance) + (drop ? PTR_W'(head.len) - PTR_W'(1) : '0);
+  assign tail_d = tail_q + (start_i ? head.len : '0) - LEN_W'(advance_i);
   assign hdr_count_d = hdr_count_q + HDR_CNT_W'(push) - HDR_CNT_W'(pop);
 
   // Room for a whole beat and a header entry after this cycle
@@ -259,7 +281,7 @@ module pyl_tl_tx_queue
       ready_q      <= 1'b0;
       open_q       <= 1'b0;
       open_len_q   <= '0;
-      open_hdr_q   <= '0;
+      tail_q       <= '0;
       hdr_wr_q     <= '0;
       hdr_rd_q     <= '0;
       hdr_count_q  <= '0;
@@ -274,7 +296,7 @@ module pyl_tl_tx_queue
       ready_q      <= ready_d;
       open_q       <= open_d;
       open_len_q   <= open_len_d;
-      open_hdr_q   <= open_hdr_d;
+      tail_q       <= tail_d;
       hdr_wr_q     <= hdr_wr_q + HDR_IDX_W'(push);
       hdr_rd_q     <= hdr_rd_q + HDR_IDX_W'(pop);
       hdr_count_q  <= hdr_count_d;
@@ -301,22 +323,38 @@ module pyl_tl_tx_queue
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  logic [3:0] len_field;
-  assign len_field = beat_i.sop ? beat_hdr.len : open_hdr_q.len;
+  localparam int unsigned HDR_W = $bits(hdr_common_t);
+
+  slot_t       open_slot;
+  hdr_common_t open_hdr;
+  logic        unused_fields;
+
+  assign open_slot = beat_i.sop ? beat_i.hdr : header_q[hdr_wr_q];
+  assign open_hdr = hdr_common_t'(open_slot[HDR_W-1:0]);
+
+  assign unused_fields = ^{head_hdr.qos, head_hdr.strb, head_hdr.nbeats, head_hdr.beat, head_hdr.id,
+                           head_hdr.tag, head_hdr.len, open_slot[SLOT_W-1:HDR_W], open_hdr[HDR_W-1:4]};
 
   `PYL_ASSERT_HANDSHAKE(a_in, valid_i, ready_o, beat_i)
   `PYL_ASSERT(a_sop_order, accept |-> (beat_i.sop == !open_q))
-  `PYL_ASSERT(a_count_range,
-              accept |-> (beat_i.count != '0 && beat_i.count <= SLOT_CNT_W'(BEAT_SLOTS)))
-  `PYL_ASSERT(a_len_field, push |-> (push_len == LEN_W'(len_field) + LEN_W'(1)))
+  `PYL_ASSERT(
+      a_count_range,
+      accept |-> (beat_i.count <= SLOT_CNT_W'(BEAT_SLOTS) && (beat_i.sop || beat_i.count != '0)))
+  `PYL_ASSERT(a_len_field, push |-> (push_len == LEN_W'(open_hdr.len) + LEN_W'(1)))
   `PYL_ASSERT(a_len_max, accept |-> push_len <= LEN_W'(MSG_MAX))
   `PYL_ASSERT(a_start_head, start_i |-> head_valid_o)
-  `PYL_ASSERT(a_advance_held, PTR_W'(advance_i) <= wr_ptr_q - rd_ptr_q)
+  `PYL_ASSERT(a_advance_held, PTR_W'(data_advance) <= wr_ptr_q - rd_ptr_q)
+  `PYL_ASSERT(a_advance_start, advance_i != '0 |-> (start_i || tail_q != '0))
+  `PYL_ASSERT(a_advance_tail, LEN_W'(advance_i) <= tail_q + (start_i ? head.len : '0))
+  `PYL_ASSERT(a_start_after_tail, start_i |-> LEN_W'(advance_i) > tail_q)
+  `PYL_ASSERT(a_tail_hold, (tail_q != '0) == hold_i)
   `PYL_ASSERT(a_used_range, (wr_ptr_q - rd_ptr_q) <= PTR_W'(DATA_DEPTH))
   `PYL_ASSERT(a_hdr_range, hdr_count_q <= HDR_CNT_W'(HDR_DEPTH))
   `PYL_ASSERT(a_no_drop_on_start, !(start_i && drop))
   `PYL_ASSERT_KNOWN(a_known_ctrl, {ready_o, head_valid_o, dropped_o})
   `PYL_COVER(c_forward, |forward_q)
   `PYL_COVER(c_drop, drop)
+  `PYL_COVER(c_header_after_tail, start_i && tail_q != '0)
+  `PYL_COVER(c_five_slot_push, accept && beat_i.sop && beat_i.count == SLOT_CNT_W'(BEAT_SLOTS))
 
 endmodule

@@ -225,6 +225,11 @@ module tb_tl_tx;
   // Measurements
   longint                        beats_offered;
   longint                        slots_offered;
+  longint                        push_beats;
+  longint                        push_slots;
+  longint                        push_first_cycle;
+  longint                        push_80_cycle;
+  int                            tails_cut          [CLASSES];
   int                            latency_max;
   int                            latency_min;
   int                            latency_count;
@@ -255,7 +260,16 @@ module tb_tl_tx;
     header[127:96] = msg.id;
     msg.slots.push_back(header);
     for (int slot = 1; slot < len; slot++) msg.slots.push_back(rnd_slot());
-    left = len;
+    // Data slots per beat: the sop beat carries the header beside 0 to 4 of
+    // them, now and then none though more follow, and later beats 1 to 4
+    left = len - 1;
+    begin
+      int count;
+      count = dense ? 4 : (chance(15) ? 0 : range(1, 4));
+      if (count > left) count = left;
+      msg.counts.push_back(count);
+      left -= count;
+    end
     while (left > 0) begin
       int count;
       count = dense ? 4 : range(1, 4);
@@ -360,10 +374,14 @@ module tb_tl_tx;
     msg_beat_t beat;
     int        first;
     beat  = '0;
-    first = 0;
+    first = 1;
     for (int prior = 0; prior < index; prior++) first += msg.counts[prior];
+    // Lanes outside the message carry noise that the unit must ignore
+    beat.hdr   = index == 0 ? msg.slots[0] : rnd_slot();
     beat.count = SLOT_CNT_W'(msg.counts[index]);
-    for (int slot = 0; slot < msg.counts[index]; slot++) beat.slots[slot] = msg.slots[first+slot];
+    for (int slot = 0; slot < BEAT_SLOTS; slot++) begin
+      beat.slots[slot] = slot < msg.counts[index] ? msg.slots[first+slot] : rnd_slot();
+    end
     beat.sop   = index == 0;
     beat.eop   = index == msg.counts.size() - 1;
     beat.stamp = STAMP_W'(rnd());
@@ -382,6 +400,19 @@ module tb_tl_tx;
       if (txn_cut.exists(msg.txn) && (msg.mtype == MSG_P_DATA || msg.mtype == MSG_NP_DATA)) begin
         msg.drop = 1'b1;
       end
+
+      // A message begun in the session-end cycle counts as queued at the end,
+      // whichever of the two blocks at this edge runs first
+      if (session_end && cls != CLASS_P) begin
+        msg.drop = 1'b1;
+        if (cls == CLASS_NP) txn_cut[msg.txn] = 1'b1;
+      end
+    end
+    if (cls == CLASS_P) begin
+      push_beats++;
+      push_slots += int'(beat.count) + int'(beat.sop);
+      if (push_beats == 1) push_first_cycle = longint'(cycle);
+      if (push_beats == 80) push_80_cycle = longint'(cycle);
     end
     if (beat.eop) begin
       msg.eop_cycle = longint'(cycle);
@@ -967,6 +998,11 @@ module tb_tl_tx;
     tick();
     session_end <= 1'b0;
 
+    // Messages whose sop was taken before the end and whose eop was not
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      if (drv_msg[cls] != null && drv_beat[cls] > 0) tails_cut[cls]++;
+    end
+
     // No new NP or CPL work; the chunks left of the NP write in progress
     // are pushed or not at random
     begin
@@ -1103,6 +1139,9 @@ module tb_tl_tx;
     strict_credit_bound = 1'b0;
     beats_offered       = 0;
     slots_offered       = 0;
+    push_beats          = 0;
+    push_slots          = 0;
+    tails_cut           = '{default: 0};
     u_watchdog.set_limit(400000);
 
     rst_n          = 1'b0;
@@ -1123,6 +1162,8 @@ module tb_tl_tx;
       "credit_updates":             run_credit_updates();
       "init":                       run_init();
       "session_end":                run_session_end();
+      "session_end_tail":           run_session_end_tail();
+      "rate_p_nine_slot":           run_rate();
       "reset_midtraffic":           run_reset();
       default:                      run_random();
     endcase
@@ -1330,6 +1371,76 @@ module tb_tl_tx;
     end
     bring_up(big_cap());
     wait_drained(msgs * 60);
+  endtask
+
+  // Slow multi-beat pushes in every class, cut by session ends. The pushers
+  // finish what they started, so the unit must take the tails.
+  task automatic run_session_end_tail();
+    for (int round = 0; round < 12; round++) begin
+      bring_up(big_cap());
+      push_pct = 25;
+      for (int index = 0; index < msgs / 12; index++) begin
+        gen_txn(range(0, 2), 6, 10);
+      end
+      tick(range(20, 120));
+      end_session();
+      tick(range(1, 6));
+      push_pct = 100;
+      tick(range(10, 40));
+    end
+    bring_up(big_cap());
+    wait_drained(msgs * 60);
+    $display("MEASURE session_end_tail cut P %0d NP %0d CPL %0d messages in push",
+             tails_cut[CLASS_P], tails_cut[CLASS_NP], tails_cut[CLASS_CPL]);
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      if (tails_cut[cls] == 0) fail($sformatf("no class %0d message cut in push", cls));
+    end
+  endtask
+
+  // Nine-slot posted writes pushed back to back in two beats each, with
+  // tx_axis always ready, so only the formatter limits the rate
+  task automatic run_rate();
+    longint first_cycle;
+    longint first_slots;
+    longint first_push_beats;
+    longint first_push_slots;
+    longint cycles;
+    int     window_start;
+    int     window_end;
+    real    out_rate;
+    dense      = 1'b1;
+    push_pct   = 100;
+    free_delay = 4;
+    bring_up('{p_hdr: 8'd255, p_data: 16'd4000, np_hdr: 8'd64, np_data: 16'd128});
+    for (int index = 0; index < msgs; index++) begin
+      to_push[CLASS_P].push_back(make_msg(CLASS_P, MSG_P_WR, 9, next_txn++, 1'b1, 1'b0));
+    end
+    foreach (to_push[CLASS_P][index]) begin
+      if (to_push[CLASS_P][index].counts.size() != 2) fail("nine-slot message not in two beats");
+    end
+
+    window_start = msgs / 8;
+    window_end   = msgs - msgs / 8;
+    while (sent_count[CLASS_P] < window_start) tick();
+    first_cycle      = longint'(cycle);
+    first_slots      = slots_offered;
+    first_push_beats = push_beats;
+    first_push_slots = push_slots;
+    while (sent_count[CLASS_P] < window_end) tick();
+    cycles   = longint'(cycle) - first_cycle;
+    out_rate = real'(slots_offered - first_slots) / real'(cycles);
+    $display(
+        "MEASURE rate_p_nine_slot tx_axis %0.3f slots/cycle, p port %0.3f slots/cycle %0.3f beats/cycle, %0d cycles",
+        out_rate, real'(push_slots - first_push_slots) / real'(cycles),
+        real'(push_beats - first_push_beats) / real'(cycles), cycles);
+    if (out_rate < 3.9) fail($sformatf("tx_axis carried %0.3f slots a cycle, below 3.9", out_rate));
+
+    // Until the queue fills, the p port takes a beat every cycle
+    $display("MEASURE rate_p_nine_slot_push first 40 messages (80 beats) in %0d cycles",
+             push_80_cycle - push_first_cycle + 1);
+    if (push_80_cycle - push_first_cycle != 79)
+      fail("p port did not take the first 80 beats back to back");
+    wait_drained(msgs * 10);
   endtask
 
   task automatic run_reset();
