@@ -1111,7 +1111,7 @@ message, up to 24 until the update starts, and 57 back: about 150 cycles.
      - Cover the cycles from an AR handshake to its tag and room, so AR is
        taken at one a cycle while tags and room last
    * - Transmit P, NP and CPL queues
-     - 16 headers, 128 slots each
+     - 16 headers and 128 data slots each
      - Hold a whole 16-beat write (72 slots) while the next one arrives, and
        cover the arbiter's turn of the other classes
 
