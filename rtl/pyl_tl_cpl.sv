@@ -55,12 +55,11 @@ module pyl_tl_cpl
   logic np_head_valid;
   logic np_pop;
   msg_beat_t np_head;
+  logic np_head_go;
   logic b_head_valid;
   logic b_pop;
   axi_b_t b_head;
-  logic r_head_valid;
-  logic r_pop;
-  axi_r_t r_head;
+  logic r_held;
 
   logic wr_np_pop;
   logic rd_np_pop;
@@ -106,18 +105,32 @@ module pyl_tl_cpl
       .data_o (p_head)
   );
 
+  // The posted-write wait of an NP beat is checked as the beat enters, so the
+  // stamp subtraction stays off the issue path. The check is conservative,
+  // because p_done only advances.
+  typedef logic [$bits(msg_beat_t):0] np_entry_t;
+
+  logic [STAMP_W-1:0] entry_gap;
+  np_entry_t np_entry_in;
+  np_entry_t np_entry_out;
+
+  assign entry_gap   = p_done_o - np_beat_i.stamp;
+  assign np_entry_in = {!entry_gap[STAMP_W-1], np_beat_i};
+
   pyl_skid #(
-      .data_t(msg_beat_t)
+      .data_t(np_entry_t)
   ) u_np_skid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(np_valid_i),
       .ready_o(np_ready_o),
-      .data_i (np_beat_i),
+      .data_i (np_entry_in),
       .valid_o(np_head_valid),
       .ready_i(np_pop),
-      .data_o (np_head)
+      .data_o (np_entry_out)
   );
+
+  assign {np_head_go, np_head} = np_entry_out;
 
   pyl_skid #(
       .data_t(axi_b_t)
@@ -132,35 +145,38 @@ module pyl_tl_cpl
       .data_o (b_head)
   );
 
-  pyl_skid #(
-      .data_t(axi_r_t)
-  ) u_r_skid (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(r_valid_i),
-      .ready_o(r_ready_o),
-      .data_i (r_i),
-      .valid_o(r_head_valid),
-      .ready_i(r_pop),
-      .data_o (r_head)
-  );
-
   // ===========================================================================
   // Posted-write wait of the NP head
   // ===========================================================================
+  // A head that waits is checked again each cycle from registers, and the
+  // result applies one cycle later while the same head stays.
   hdr_common_t np_hdr;
   logic [STAMP_W-1:0] stamp_gap;
+  logic go_late_d, go_late_q;
+  logic same_head_d, same_head_q;
   logic np_go;
   logic stale;
 
-  assign np_hdr    = hdr_common_t'(np_head.slots[0][$bits(hdr_common_t)-1:0]);
-  assign stamp_gap = p_done_o - np_head.stamp;
-  assign np_go     = np_hdr.relaxed || !stamp_gap[STAMP_W-1];
+  assign np_hdr      = hdr_common_t'(np_head.hdr[$bits(hdr_common_t)-1:0]);
+  assign stamp_gap   = p_done_o - np_head.stamp;
+  assign go_late_d   = !stamp_gap[STAMP_W-1];
+  assign same_head_d = np_head_valid && !np_pop;
+  assign np_go       = np_hdr.relaxed || np_head_go || (same_head_q && go_late_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      go_late_q   <= 1'b0;
+      same_head_q <= 1'b0;
+    end else begin
+      go_late_q   <= go_late_d;
+      same_head_q <= same_head_d;
+    end
+  end
 
   // Everything taken after a session end belongs to the ended session
-  assign stale     = draining_q || session_end_i;
+  assign stale  = draining_q || session_end_i;
 
-  assign np_pop    = wr_np_pop || rd_np_pop;
+  assign np_pop = wr_np_pop || rd_np_pop;
 
   logic unused_fields;
   assign unused_fields = ^{np_hdr.qos, np_hdr.strb, np_hdr.last, np_hdr.nbeats, np_hdr.beat,
@@ -240,9 +256,10 @@ module pyl_tl_cpl
       .ar_valid_o   (ar_valid_o),
       .ar_ready_i   (ar_ready_i),
       .ar_o         (ar_o),
-      .r_valid_i    (r_head_valid),
-      .r_i          (r_head),
-      .r_pop_o      (r_pop),
+      .r_valid_i    (r_valid_i),
+      .r_ready_o    (r_ready_o),
+      .r_i          (r_i),
+      .r_held_o     (r_held),
       .chunk_valid_o(chunk_valid),
       .chunk_o      (chunk),
       .chunk_room_i (chunk_room),
@@ -277,7 +294,7 @@ module pyl_tl_cpl
 
   assign state_empty = write_count == '0 && read_count == '0 && !wr_active && !aw_valid_o
                        && !w_valid_o && !ar_valid_o && !asm_open && emit_empty
-                       && !p_head_valid && !np_head_valid && !b_head_valid && !r_head_valid;
+                       && !p_head_valid && !np_head_valid && !b_head_valid && !r_held;
 
   // Idle is taken only from a cycle with no offer, so no transfer can make the
   // registered flag wrong in the next cycle.
@@ -312,11 +329,11 @@ module pyl_tl_cpl
   // Outputs
   // ===========================================================================
   // Busy covers held valids, skid readies still to rise after reset, a
-  // pending event pulse, and the idle, drain and count flags still to settle.
+  // pending event pulse, and the flags and counts still to settle.
   assign busy_o = !p_ready_o || !np_ready_o || !b_ready_o || !r_ready_o
-                  || p_head_valid || np_head_valid || b_head_valid || r_head_valid
+                  || p_head_valid || np_head_valid || b_head_valid || r_held
                   || wr_active || aw_valid_o || w_valid_o || ar_valid_o || !emit_empty
-                  || p_failed || (state_empty && (!idle_q || draining_q))
+                  || p_failed || same_head_q || (state_empty && (!idle_q || draining_q))
                   || outstanding_q != outstanding_d;
 
   assign idle_o = idle_q;
@@ -329,7 +346,6 @@ module pyl_tl_cpl
   `PYL_ASSERT_HANDSHAKE(a_p, p_valid_i, p_ready_o, p_beat_i)
   `PYL_ASSERT_HANDSHAKE(a_np, np_valid_i, np_ready_o, np_beat_i)
   `PYL_ASSERT_HANDSHAKE(a_b, b_valid_i, b_ready_o, b_i)
-  `PYL_ASSERT_HANDSHAKE(a_r, r_valid_i, r_ready_o, r_i)
   `PYL_ASSERT(a_one_np_taker, !(wr_np_pop && rd_np_pop))
   `PYL_ASSERT(a_idle_means_empty, idle_o |-> (write_count == '0 && read_count == '0 && !wr_active))
   `PYL_ASSERT_KNOWN(a_known_ctrl, {aw_valid_o, w_valid_o, b_ready_o, ar_valid_o, r_ready_o,

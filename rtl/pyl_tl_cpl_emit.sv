@@ -27,10 +27,8 @@ module pyl_tl_cpl_emit
 
   localparam int unsigned RD_PTR_W = $clog2(RD_DEPTH);
   localparam int unsigned WR_PTR_W = $clog2(WR_DEPTH);
-  localparam int unsigned IMAGE_SLOTS = 3 * BEAT_SLOTS;
 
   typedef slot_t [CHUNK_SLOTS:0] chunk_t;
-  typedef logic [1:0] part_t;
 
   // ===========================================================================
   // Declarations
@@ -44,8 +42,8 @@ module pyl_tl_cpl_emit
   logic [WR_PTR_W-1:0] wr_rptr_d, wr_rptr_q;
   logic [WR_PTR_W:0] wr_count_d, wr_count_q;
 
-  // Beat of the read completion being sent, 0 between messages
-  part_t part_d, part_q;
+  // Second beat of a read completion is next
+  logic part_d, part_q;
   logic prefer_wr_d, prefer_wr_q;
   logic out_valid_d, out_valid_q;
   msg_beat_t out_d, out_q;
@@ -63,28 +61,27 @@ module pyl_tl_cpl_emit
   assign wr_head_valid = wr_count_q != '0 || wr_valid_i;
   assign wr_head       = (wr_count_q != '0) ? wr_mem_q[wr_rptr_q] : wr_hdr_i;
 
-  // Beat of the head read completion, as it is cut into beats
-  slot_t [IMAGE_SLOTS-1:0] image;
+  // Beat of the head read completion: the header beside data slots 0 to 3,
+  // then data slots 4 to 7
   hdr_common_t rd_hdr;
-  logic [4:0] rd_slots;
-  logic [4:0] part_first;
   msg_beat_t rd_beat;
   logic rd_beat_last;
 
-  assign image      = (IMAGE_SLOTS * SLOT_W)'(rd_head);
-  assign rd_hdr     = hdr_common_t'(rd_head[0][$bits(hdr_common_t)-1:0]);
-  assign rd_slots   = 5'(rd_hdr.len) + 5'd1;
-  assign part_first = 5'(part_q) * 5'(BEAT_SLOTS);
+  assign rd_hdr = hdr_common_t'(rd_head[0][$bits(hdr_common_t)-1:0]);
 
   always_comb begin
     rd_beat = '0;
     for (int s = 0; s < BEAT_SLOTS; s++) begin
-      rd_beat.slots[s] = image[int'(part_first)+s];
+      rd_beat.slots[s] = part_q ? rd_head[1+BEAT_SLOTS+s] : rd_head[1+s];
     end
-    rd_beat_last  = rd_slots <= part_first + 5'(BEAT_SLOTS);
-    rd_beat.count = rd_beat_last ? SLOT_CNT_W'(rd_slots - part_first) : SLOT_CNT_W'(BEAT_SLOTS);
-    rd_beat.sop   = part_q == '0;
-    rd_beat.eop   = rd_beat_last;
+    if (!part_q) begin
+      rd_beat.hdr = rd_head[0];
+    end
+    rd_beat_last = part_q || rd_hdr.len <= 4'(BEAT_SLOTS);
+    rd_beat.count = part_q ? SLOT_CNT_W'(rd_hdr.len - 4'(BEAT_SLOTS))
+                  : rd_beat_last ? SLOT_CNT_W'(rd_hdr.len) : SLOT_CNT_W'(BEAT_SLOTS);
+    rd_beat.sop = !part_q;
+    rd_beat.eop = rd_beat_last;
   end
 
   // ===========================================================================
@@ -104,7 +101,7 @@ module pyl_tl_cpl_emit
     send_rd = 1'b0;
     send_wr = 1'b0;
     if (out_free) begin
-      if (part_q != '0) begin
+      if (part_q) begin
         send_rd = 1'b1;
       end else if (!session_end_i) begin
         if (rd_head_valid && (!wr_head_valid || !prefer_wr_q)) begin
@@ -144,24 +141,23 @@ module pyl_tl_cpl_emit
     if (send_rd) begin
       out_valid_d = 1'b1;
       out_d       = rd_beat;
-      part_d      = rd_beat_last ? '0 : part_q + part_t'(1);
+      part_d      = !rd_beat_last;
       prefer_wr_d = rd_beat_last ? 1'b1 : prefer_wr_q;
     end else if (send_wr) begin
-      out_valid_d    = 1'b1;
-      out_d          = '0;
-      out_d.slots[0] = wr_head;
-      out_d.count    = SLOT_CNT_W'(1);
-      out_d.sop      = 1'b1;
-      out_d.eop      = 1'b1;
-      prefer_wr_d    = 1'b0;
+      out_valid_d = 1'b1;
+      out_d       = '0;
+      out_d.hdr   = wr_head;
+      out_d.sop   = 1'b1;
+      out_d.eop   = 1'b1;
+      prefer_wr_d = 1'b0;
     end
 
     // Queued completions of an ended session are dropped
     if (session_end_i) begin
       wr_count_d = '0;
       wr_wptr_d  = wr_rptr_d;
-      rd_count_d = (part_d != '0) ? (RD_PTR_W + 1)'(1) : '0;
-      rd_wptr_d  = rd_rptr_d + RD_PTR_W'(part_d != '0);
+      rd_count_d = (RD_PTR_W + 1)'(part_d);
+      rd_wptr_d  = rd_rptr_d + RD_PTR_W'(part_d);
     end
   end
 
@@ -176,7 +172,7 @@ module pyl_tl_cpl_emit
       wr_wptr_q   <= '0;
       wr_rptr_q   <= '0;
       wr_count_q  <= '0;
-      part_q      <= '0;
+      part_q      <= 1'b0;
       prefer_wr_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
@@ -210,7 +206,7 @@ module pyl_tl_cpl_emit
   assign wr_room_o   = wr_count_q != (WR_PTR_W + 1)'(WR_DEPTH);
   assign cpl_valid_o = out_valid_q;
   assign cpl_beat_o  = out_q;
-  assign empty_o     = !out_valid_q && rd_count_q == '0 && wr_count_q == '0 && part_q == '0;
+  assign empty_o     = !out_valid_q && rd_count_q == '0 && wr_count_q == '0 && !part_q;
 
   logic unused_fields;
   assign unused_fields = ^{rd_hdr.qos, rd_hdr.relaxed, rd_hdr.strb, rd_hdr.last, rd_hdr.nbeats,
@@ -222,9 +218,9 @@ module pyl_tl_cpl_emit
   `PYL_ASSERT_HANDSHAKE(a_cpl, cpl_valid_o, cpl_ready_i, cpl_beat_o)
   `PYL_ASSERT(a_rd_room, rd_push |-> rd_room_o)
   `PYL_ASSERT(a_wr_room, wr_push |-> wr_room_o)
-  `PYL_ASSERT(a_mid_has_head, part_q != '0 |-> rd_count_q != '0)
-  `PYL_ASSERT(a_rd_length, rd_head_valid |-> rd_slots >= 5'd2 && rd_slots <= 5'd9)
+  `PYL_ASSERT(a_mid_has_head, part_q |-> rd_count_q != '0)
+  `PYL_ASSERT(a_rd_length, rd_head_valid |-> rd_hdr.len >= 4'd1 && rd_hdr.len <= 4'(CHUNK_SLOTS))
   `PYL_ASSERT_KNOWN(a_known_ctrl, {cpl_valid_o, rd_room_o, wr_room_o, empty_o})
-  `PYL_COVER(c_both_waiting, rd_head_valid && wr_head_valid && part_q == '0)
+  `PYL_COVER(c_both_waiting, rd_head_valid && wr_head_valid && !part_q)
 
 endmodule

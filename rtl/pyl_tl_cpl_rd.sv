@@ -20,8 +20,9 @@ module pyl_tl_cpl_rd
     input  logic                      ar_ready_i,
     output axi_ax_t                   ar_o,
     input  logic                      r_valid_i,
+    output logic                      r_ready_o,
     input  axi_r_t                    r_i,
-    output logic                      r_pop_o,
+    output logic                      r_held_o,
     output logic                      chunk_valid_o,
     output slot_t     [CHUNK_SLOTS:0] chunk_o,
     input  logic                      chunk_room_i,
@@ -59,6 +60,17 @@ module pyl_tl_cpl_rd
   beat_idx_t                     beats_q  [READS];
   logic [ENTRY_W:0] count_d, count_q;
 
+  // R entries with their table entry, looked up as the beat is accepted
+  logic main_valid_d, main_valid_q;
+  axi_r_t main_d, main_q;
+  entry_t main_idx_d, main_idx_q;
+  logic main_hit_d, main_hit_q;
+  logic spare_valid_d, spare_valid_q;
+  axi_r_t spare_d, spare_q;
+  entry_t spare_idx_d, spare_idx_q;
+  logic spare_hit_d, spare_hit_q;
+  logic r_ready_d, r_ready_q;
+
   // Completion in assembly
   logic asm_valid_d, asm_valid_q;
   entry_t asm_idx_d, asm_idx_q;
@@ -83,11 +95,8 @@ module pyl_tl_cpl_rd
   logic issue;
   logic free_any;
   entry_t free_idx;
-  entry_mask_t tail_match;
-  logic tail_exists;
-  entry_t tail_idx;
 
-  assign np_hdr  = req_hdr_t'(np_beat_i.slots[0]);
+  assign np_hdr  = req_hdr_t'(np_beat_i.hdr);
   assign rd_cand = np_valid_i && np_beat_i.sop && np_hdr.common.mtype == MSG_NP_RD && np_go_i;
 
   // Lowest free entry
@@ -104,35 +113,41 @@ module pyl_tl_cpl_rd
 
   assign issue = rd_cand && free_any && (!ar_valid_q || ar_ready_i);
 
+  // Tail of the new read's ID, taken from the table as it stands
+  entry_mask_t tail_match;
+  logic tail_exists;
+  entry_t tail_idx;
+
+  always_comb begin
+    for (int e = 0; e < READS; e++) begin
+      tail_match[e] = valid_q[e] && tail_q[e] && id_q[e] == np_hdr.common.id;
+    end
+  end
+
+  always_comb begin
+    tail_idx = '0;
+    for (int e = 0; e < READS; e++) begin
+      if (tail_match[e]) tail_idx = tail_idx | entry_t'(e);
+    end
+  end
+
+  assign tail_exists = |tail_match;
+
   // ===========================================================================
-  // R lookup
+  // Completion stage: the main R entry against its table entry
   // ===========================================================================
-  entry_mask_t head_match;
-  logic hit;
   entry_t idx;
+  logic hit;
   logic hit_stale;
   beat_idx_t hit_beat;
   logic hit_last;
   logic [2:0] hit_size;
   lane_t hit_off;
   slot_cnt_t k_slots;
-  entry_mask_t retire_mask;
   logic retire;
 
-  always_comb begin
-    for (int e = 0; e < READS; e++) begin
-      head_match[e] = valid_q[e] && head_q[e] && id_q[e] == r_i.id;
-    end
-  end
-
-  always_comb begin
-    idx = '0;
-    for (int e = 0; e < READS; e++) begin
-      if (head_match[e]) idx = idx | entry_t'(e);
-    end
-  end
-
-  assign hit       = |head_match;
+  assign idx       = main_idx_q;
+  assign hit       = main_hit_q;
   assign hit_stale = stale_q[idx] || session_end_i;
   assign hit_beat  = beats_q[idx];
   assign hit_last  = hit_beat == len_q[idx];
@@ -163,7 +178,7 @@ module pyl_tl_cpl_rd
   logic [DATA_W-1:0] container;
   slot_t [BEAT_SLOTS-1:0] cont_slot;
 
-  assign shifted = r_i.data >> {hit_off, 3'b000};
+  assign shifted = main_q.data >> {hit_off, 3'b000};
 
   always_comb begin
     for (int b = 0; b < DATA_BYTES; b++) begin
@@ -202,7 +217,7 @@ module pyl_tl_cpl_rd
     take     = 1'b0;
     push_old = 1'b0;
     push_new = 1'b0;
-    if (r_valid_i) begin
+    if (main_valid_q) begin
       if (!hit || hit_stale) begin
         take = 1'b1;
       end else if (other) begin
@@ -227,7 +242,7 @@ module pyl_tl_cpl_rd
         merged_data[(int'(base)+s)%CHUNK_SLOTS] = cont_slot[s];
       end
     end
-    merged_resp[2*int'(resp_pos)+:2] = r_i.resp;
+    merged_resp[2*int'(resp_pos)+:2] = main_q.resp;
   end
 
   // Completion header and data
@@ -258,6 +273,84 @@ module pyl_tl_cpl_rd
 
   assign chunk_valid_o = push_old || push_new;
   assign chunk_o       = {(push_new ? merged_data : asm_data_q), slot_t'(push_hdr)};
+
+  // ===========================================================================
+  // R lookup on accept
+  // ===========================================================================
+  // The ID compare runs in the cycle a beat is accepted, against the heads as
+  // they stand after this cycle's retire, so the completion stage starts from
+  // a registered entry index. A waiting spare beat whose head retires moves on
+  // to the next read of its ID in the same way.
+  entry_mask_t head_after;
+  entry_mask_t port_match;
+  logic port_hit;
+  entry_t port_idx;
+  logic spare_moves;
+  logic accept;
+  logic drain;
+
+  always_comb begin
+    head_after = head_q;
+    if (retire) begin
+      head_after[idx] = 1'b0;
+      if (!tail_q[idx]) head_after[next_q[idx]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < READS; e++) begin
+      port_match[e] = valid_q[e] && head_after[e] && id_q[e] == r_i.id;
+    end
+  end
+
+  always_comb begin
+    port_idx = '0;
+    for (int e = 0; e < READS; e++) begin
+      if (port_match[e]) port_idx = port_idx | entry_t'(e);
+    end
+  end
+
+  assign port_hit    = |port_match;
+  assign spare_moves = retire && spare_hit_q && spare_idx_q == idx;
+
+  assign accept      = r_valid_i && r_ready_q;
+  assign drain       = !main_valid_q || take;
+
+  always_comb begin
+    main_valid_d  = main_valid_q;
+    main_d        = main_q;
+    main_idx_d    = main_idx_q;
+    main_hit_d    = main_hit_q;
+    spare_valid_d = spare_valid_q;
+    spare_d       = spare_q;
+    spare_idx_d   = spare_idx_q;
+    spare_hit_d   = spare_hit_q;
+
+    if (spare_moves) begin
+      spare_idx_d = next_q[idx];
+      spare_hit_d = !tail_q[idx];
+    end
+
+    if (drain && spare_valid_q) begin
+      main_valid_d  = 1'b1;
+      main_d        = spare_q;
+      main_idx_d    = spare_idx_d;
+      main_hit_d    = spare_hit_d;
+      spare_valid_d = 1'b0;
+    end else if (drain) begin
+      main_valid_d = accept;
+      main_d       = r_i;
+      main_idx_d   = port_idx;
+      main_hit_d   = port_hit;
+    end else if (accept) begin
+      spare_valid_d = 1'b1;
+      spare_d       = r_i;
+      spare_idx_d   = port_idx;
+      spare_hit_d   = port_hit;
+    end
+  end
+
+  assign r_ready_d = !spare_valid_d;
 
   // ===========================================================================
   // Next state
@@ -321,40 +414,34 @@ module pyl_tl_cpl_rd
     count_d = count_q + (ENTRY_W + 1)'(issue) - (ENTRY_W + 1)'(retire);
   end
 
-  // The tail of the new read's ID, unless that tail retires in this cycle
-  always_comb begin
-    retire_mask = '0;
-    if (retire) retire_mask[idx] = 1'b1;
-    for (int e = 0; e < READS; e++) begin
-      tail_match[e] = valid_q[e] && tail_q[e] && id_q[e] == np_hdr.common.id && !retire_mask[e];
-    end
-  end
+  // A tail that retires in the cycle of an append was the only entry of its
+  // ID, so the new read becomes the head instead of its successor.
+  logic link;
 
-  always_comb begin
-    tail_idx = '0;
-    for (int e = 0; e < READS; e++) begin
-      if (tail_match[e]) tail_idx = tail_idx | entry_t'(e);
-    end
-  end
-
-  assign tail_exists = |tail_match;
+  assign link = tail_exists && !(retire && tail_idx == idx);
 
   // ===========================================================================
   // Registers
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q     <= '0;
-      head_q      <= '0;
-      tail_q      <= '0;
-      stale_q     <= '0;
-      count_q     <= '0;
-      asm_valid_q <= 1'b0;
-      ar_valid_q  <= 1'b0;
+      valid_q       <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+      stale_q       <= '0;
+      count_q       <= '0;
+      main_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+      r_ready_q     <= 1'b0;
+      asm_valid_q   <= 1'b0;
+      ar_valid_q    <= 1'b0;
     end else begin
-      count_q     <= count_d;
-      asm_valid_q <= asm_valid_d;
-      ar_valid_q  <= ar_valid_d;
+      count_q       <= count_d;
+      main_valid_q  <= main_valid_d;
+      spare_valid_q <= spare_valid_d;
+      r_ready_q     <= r_ready_d;
+      asm_valid_q   <= asm_valid_d;
+      ar_valid_q    <= ar_valid_d;
 
       if (session_end_i) begin
         stale_q <= '1;
@@ -373,18 +460,24 @@ module pyl_tl_cpl_rd
       // Append to the list of its ID
       if (issue) begin
         valid_q[free_idx] <= 1'b1;
-        head_q[free_idx]  <= !tail_exists;
+        head_q[free_idx]  <= !link;
         tail_q[free_idx]  <= 1'b1;
         stale_q[free_idx] <= stale_i;
-        if (tail_exists) begin
+        if (link) begin
           tail_q[tail_idx] <= 1'b0;
         end
       end
     end
   end
 
-  // Table fields, qualified by valid_q
+  // Table fields and R entries, qualified by valid_q and the entry valids
   always_ff @(posedge clk_i) begin
+    main_q        <= main_d;
+    main_idx_q    <= main_idx_d;
+    main_hit_q    <= main_hit_d;
+    spare_q       <= spare_d;
+    spare_idx_q   <= spare_idx_d;
+    spare_hit_q   <= spare_hit_d;
     asm_idx_q     <= asm_idx_d;
     asm_tag_q     <= asm_tag_d;
     asm_id_q      <= asm_id_d;
@@ -402,7 +495,7 @@ module pyl_tl_cpl_rd
     end
 
     if (issue) begin
-      if (tail_exists) begin
+      if (link) begin
         next_q[tail_idx] <= free_idx;
       end
       id_q[free_idx]      <= np_hdr.common.id;
@@ -420,28 +513,36 @@ module pyl_tl_cpl_rd
   // Outputs
   // ===========================================================================
   assign np_pop_o   = issue;
-  assign r_pop_o    = take;
+  assign r_ready_o  = r_ready_q;
+  assign r_held_o   = main_valid_q;
   assign ar_valid_o = ar_valid_q;
   assign ar_o       = ar_q;
   assign count_o    = count_q;
   assign open_o     = asm_valid_q;
 
   logic unused_fields;
-  assign unused_fields = ^{np_beat_i.count, np_beat_i.eop, np_beat_i.abort, np_beat_i.stamp};
+  assign unused_fields = ^{np_beat_i.slots, np_beat_i.count, np_beat_i.eop, np_beat_i.abort,
+                           np_beat_i.stamp, main_q.id, main_q.last};
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   `PYL_ASSERT_HANDSHAKE(a_ar, ar_valid_o, ar_ready_i, ar_o)
-  `PYL_ASSERT(a_r_known_id, r_valid_i |-> hit)
-  `PYL_ASSERT(a_r_last, (r_valid_i && hit) |-> r_i.last == hit_last)
-  `PYL_ASSERT(a_one_head, $onehot0(head_match))
+  `PYL_ASSERT_HANDSHAKE(a_r, r_valid_i, r_ready_o, r_i)
+  `PYL_ASSERT(a_r_known_id, main_valid_q |-> hit)
+  `PYL_ASSERT(a_r_entry_id, (main_valid_q && hit) |-> id_q[idx] == main_q.id && head_q[idx])
+  `PYL_ASSERT(a_r_last, (main_valid_q && hit) |-> main_q.last == hit_last)
+  `PYL_ASSERT(a_one_head, $onehot0(port_match))
   `PYL_ASSERT(a_one_tail, $onehot0(tail_match))
+  `PYL_ASSERT(a_no_overrun, accept |-> !spare_valid_q)
+  `PYL_ASSERT(a_spare_behind_main, spare_valid_q |-> main_valid_q)
   `PYL_ASSERT(a_count, count_q <= (ENTRY_W + 1)'(READS))
   `PYL_ASSERT(a_push_room, chunk_valid_o |-> chunk_room_i)
   `PYL_ASSERT(a_issue_after_last, issue |-> !valid_q[free_idx])
-  `PYL_ASSERT_KNOWN(a_known_ctrl, {ar_valid_o, np_pop_o, r_pop_o, chunk_valid_o, count_o})
+  `PYL_ASSERT_KNOWN(a_known_ctrl, {ar_valid_o, np_pop_o, r_ready_o, chunk_valid_o, count_o})
   `PYL_COVER(c_close_by_other, push_old)
   `PYL_COVER(c_issue_and_retire, issue && retire)
+  `PYL_COVER(c_spare_moves, spare_moves)
+  `PYL_COVER(c_append_to_retiring_tail, issue && retire && tail_exists && !link)
 
 endmodule

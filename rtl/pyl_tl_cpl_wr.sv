@@ -86,8 +86,8 @@ module pyl_tl_cpl_wr
   logic np_cand;
   logic pick_np;
 
-  assign p_hdr = req_hdr_t'(p_beat_i.slots[0]);
-  assign np_hdr = req_hdr_t'(np_beat_i.slots[0]);
+  assign p_hdr = req_hdr_t'(p_beat_i.hdr);
+  assign np_hdr = req_hdr_t'(np_beat_i.hdr);
 
   assign src_beat = src_np_q ? np_beat_i : p_beat_i;
   assign src_valid = src_np_q ? np_valid_i : p_valid_i;
@@ -106,7 +106,7 @@ module pyl_tl_cpl_wr
   // A beat of the transaction in progress: data, or the header of a further
   // chunk. A request header on the stream belongs to the next transaction.
   logic ours;
-  logic [1:0] in_skip;
+  logic in_skip;
   slot_cnt_t in_cnt;
   logic [SLOT_W-1:0] in_chunk_strb;
   slot_cnt_t in_base;
@@ -116,15 +116,11 @@ module pyl_tl_cpl_wr
   assign ours = active_q && src_valid && (!src_beat.sop
                 || src_hdr.mtype == MSG_P_DATA || src_hdr.mtype == MSG_NP_DATA);
 
-  // Header and strobe slots of a header beat are not data
-  function automatic logic [1:0] skip_of(input logic sop, input logic strb);
-    return sop ? (strb ? 2'd2 : 2'd1) : 2'd0;
-  endfunction
-
-  assign in_skip = skip_of(src_beat.sop, src_hdr.strb);
+  // The strobe slot of a header beat is not data
+  assign in_skip = src_beat.sop && src_hdr.strb;
   assign in_cnt = slot_cnt_t'(src_beat.count) - slot_cnt_t'(in_skip);
   assign in_chunk_strb = !src_beat.sop ? chunk_strb_q
-                       : src_hdr.strb ? src_beat.slots[1] : {SLOT_W{1'b1}};
+                       : src_hdr.strb ? src_beat.slots[0] : {SLOT_W{1'b1}};
   assign in_base = src_beat.sop ? '0 : chunk_slot_q;
 
   always_comb begin
@@ -239,7 +235,7 @@ module pyl_tl_cpl_wr
   // A start waits for a cycle without a continuation beat, so the slot view
   // never holds two transactions.
   logic start;
-  logic [1:0] start_skip;
+  logic start_skip;
   slot_cnt_t start_cnt;
   logic [SLOT_W-1:0] start_chunk_strb;
   lane_t start_off;
@@ -248,9 +244,9 @@ module pyl_tl_cpl_wr
   assign start = (!active_q || finishing) && !take_cont && (!aw_valid_q || aw_ready_i)
                  && fifo_room_i && (p_cand || np_cand);
 
-  assign start_skip = skip_of(1'b1, start_hdr.common.strb);
+  assign start_skip = start_hdr.common.strb;
   assign start_cnt = slot_cnt_t'(start_beat.count) - slot_cnt_t'(start_skip);
-  assign start_chunk_strb = start_hdr.common.strb ? start_beat.slots[1] : {SLOT_W{1'b1}};
+  assign start_chunk_strb = start_hdr.common.strb ? start_beat.slots[0] : {SLOT_W{1'b1}};
   assign start_off = lane_t'(start_hdr.addr) & ~((lane_t'(1) << start_hdr.size) - lane_t'(1));
   assign wrap_bytes = (11'(start_hdr.axlen) + 11'd1) << start_hdr.size;
 
@@ -405,9 +401,9 @@ module pyl_tl_cpl_wr
 
   logic unused_fields;
   assign unused_fields = ^{src_hdr.qos, src_hdr.relaxed, src_hdr.last, src_hdr.nbeats, src_hdr.beat,
-                           src_hdr.id, src_hdr.tag, src_hdr.len, src_beat.eop, src_beat.abort,
-                           src_beat.stamp, start_beat.sop, start_beat.eop, start_beat.abort,
-                           start_beat.stamp};
+                           src_hdr.id, src_hdr.tag, src_hdr.len, src_beat.hdr, src_beat.eop,
+                           src_beat.abort, src_beat.stamp, start_beat.hdr, start_beat.sop,
+                           start_beat.eop, start_beat.abort, start_beat.stamp};
 
   // ===========================================================================
   // Assertions

@@ -161,6 +161,7 @@ module tb_tl_cpl;
   int    n_ids;
   int    max_size;
   bit    one_at_a_time;
+  bit    shape_128;
   int    session_end_at;
   int    reset_at;
   int    errors;
@@ -270,7 +271,8 @@ module tb_tl_cpl;
     return slot_t'(h);
   endfunction
 
-  // Messages of a transaction, cut into beats of up to four slots
+  // Messages of a transaction: the header beside up to four slots, then up to
+  // four slots a beat
   task automatic build_msgs(input txn_c t);
     slot_t              slots     [$];
     msg_beat_t          mb;
@@ -284,12 +286,12 @@ module tb_tl_cpl;
     msg_type_e          mtype;
     t.beats.delete();
     if (t.is_read) begin
-      mb          = '0;
-      mb.slots[0] = make_hdr(t, MSG_NP_RD, 1, 0, 0, 0, 0);
-      mb.count    = 3'd1;
-      mb.sop      = 1'b1;
-      mb.eop      = 1'b1;
-      mb.stamp    = 16'(t.stamp);
+      mb       = '0;
+      mb.hdr   = make_hdr(t, MSG_NP_RD, 1, 0, 0, 0, 0);
+      mb.count = 3'd0;
+      mb.sop   = 1'b1;
+      mb.eop   = 1'b1;
+      mb.stamp = 16'(t.stamp);
       t.beats.push_back(mb);
       return;
     end
@@ -315,13 +317,14 @@ module tb_tl_cpl;
           t, mtype, 1 + int'(need_strb) + nb * spb, first, nb, first + nb > t.len, need_strb));
       if (need_strb) slots.push_back(slot_t'(mask));
       for (int s = 0; s < nb * spb; s++) slots.push_back(bytes[s*128+:128]);
-      for (int s = 0; s < slots.size(); s += 4) begin
+      for (int s = 1; s < slots.size(); s += 4) begin
         mb = '0;
+        if (s == 1) mb.hdr = slots[0];
         for (int k = 0; k < 4 && s + k < slots.size(); k++) begin
           mb.slots[k] = slots[s+k];
           mb.count    = 3'(k + 1);
         end
-        mb.sop   = (s == 0);
+        mb.sop   = (s == 1);
         mb.eop   = (s + 4 >= slots.size());
         mb.stamp = t.posted ? '0 : 16'(t.stamp);
         t.beats.push_back(mb);
@@ -363,10 +366,15 @@ module tb_tl_cpl;
     t.burst   = $urandom_range(2);
     lens      = '{1, 3, 7, 15};
     t.len     = (t.burst == BURST_WRAP) ? lens[$urandom_range(3)] : $urandom_range(15);
-    t.cache   = t.posted ? ($urandom_range(7) * 2 + 1) : ($urandom_range(7) * 2);
-    t.prot    = $urandom_range(7);
-    t.qos     = $urandom_range(15);
-    bytes     = 64'd1 << t.size;
+    if (shape_128) begin
+      t.size  = 6;
+      t.burst = BURST_INCR;
+      t.len   = 1;
+    end
+    t.cache = t.posted ? ($urandom_range(7) * 2 + 1) : ($urandom_range(7) * 2);
+    t.prot  = $urandom_range(7);
+    t.qos   = $urandom_range(15);
+    bytes   = 64'd1 << t.size;
     if ($urandom_range(99) < pct_err) page = $urandom_range(1) ? PAGE_SLVERR : PAGE_DECERR;
     else page = $urandom_range(3);
     page   = page + 64'h1234_0000_0 * longint'($urandom_range(1));
@@ -374,6 +382,7 @@ module tb_tl_cpl;
     t.addr = (page << 12) + $urandom_range(4095);
     t.addr = t.addr & ~(bytes - 1);
     if (t.burst == BURST_INCR && $urandom_range(3) == 0) t.addr += $urandom_range(int'(bytes) - 1);
+    if (shape_128) t.addr = t.addr & ~64'd127;
     if ((t.addr & 4095) + span > 4096) t.addr = (page << 12) + 4096 - span;
     if (t.burst == BURST_INCR && ((t.addr & ~(bytes - 1)) & 4095) + span > 4096) begin
       t.addr = (page << 12) + 4096 - span;
@@ -536,6 +545,12 @@ module tb_tl_cpl;
   int        lat_cpl_all;
   int        lat_ax_reset;
   longint    release_cycle;
+  int        w_beats;
+  longint    w_first;
+  longint    w_last;
+  int        r_beats;
+  longint    r_first;
+  longint    r_last;
 
   // Fields of a request as it must reach the port
   function automatic bit ax_match(input axi_ax_t ax, input txn_c t, input bit is_aw);
@@ -706,6 +721,18 @@ module tb_tl_cpl;
       end
       if (ar_valid && ar_ready) ar_seen = 0;
 
+      // Rates over the span from the first to the last beat
+      if (w_valid && w_ready) begin
+        if (w_beats == 0) w_first = cycle;
+        w_last = cycle;
+        w_beats++;
+      end
+      if (r_valid && r_ready) begin
+        if (r_beats == 0) r_first = cycle;
+        r_last = cycle;
+        r_beats++;
+      end
+
       // Write data, placed on the lanes of each beat's address
       if (w_valid && w_ready) w_buf.push_back(w);
       while (w_buf.size() > 0 && aw_list.size() > 0) begin
@@ -836,6 +863,7 @@ module tb_tl_cpl;
   // Completion checker, in the transmitter's role
   // ===========================================================================
   slot_t  msg_slots [$];
+  int     msg_beats;
   bit     in_msg;
   int     cpl_seen;
   longint sop_cycle;
@@ -986,10 +1014,19 @@ module tb_tl_cpl;
       if (cpl_valid && cpl_ready) begin
         if (cpl_beat.sop == in_msg)
           fail("completion beat without its start, or start inside a message");
-        if (cpl_beat.count == 0 || cpl_beat.count > 4) fail("completion beat count");
+        if (cpl_beat.count > 4 || (cpl_beat.count == 0 && !cpl_beat.sop)) begin
+          fail("completion beat count");
+        end
+        if (cpl_beat.sop) msg_beats = 0;
+        msg_beats++;
+        if (cpl_beat.sop) msg_slots.push_back(cpl_beat.hdr);
         for (int s = 0; s < int'(cpl_beat.count); s++) msg_slots.push_back(cpl_beat.slots[s]);
         in_msg = !cpl_beat.eop;
         if (cpl_beat.eop) begin
+          // A message of up to 5 slots is one beat, and of 6 to 9 slots two
+          if (msg_beats != (msg_slots.size() + 2) / 4 + int'(msg_slots.size() == 1)) begin
+            fail($sformatf("completion of %0d slots in %0d beats", msg_slots.size(), msg_beats));
+          end
           if (!(allow_msg && after_end)) check_cpl(msg_slots);
           allow_msg = 0;
           msg_slots.delete();
@@ -1096,6 +1133,9 @@ module tb_tl_cpl;
     n_ids = 6;
     max_size = 6;
     one_at_a_time = 0;
+    shape_128 = 0;
+    w_beats = 0;
+    r_beats = 0;
     session_end_at = 0;
     reset_at = 0;
     session_end = 1'b0;
@@ -1156,6 +1196,22 @@ module tb_tl_cpl;
         b_lat_max     = 4;
         r_lat_max     = 4;
         n_txn         = 600;
+      end
+      "rate_posted_writes", "rate_reads": begin
+        shape_128     = 1;
+        pct_read      = (mode == "rate_reads") ? 100 : 0;
+        pct_posted    = 100;
+        pct_sparse    = 0;
+        pct_err       = 0;
+        pct_gap       = 0;
+        pct_aw_ready  = 100;
+        pct_w_ready   = 100;
+        pct_ar_ready  = 100;
+        pct_cpl_ready = 100;
+        b_lat_max     = 4;
+        r_lat_max     = 4;
+        pct_r_switch  = 0;
+        n_txn         = 500;
       end
       "session_end_midtraffic": begin
         n_txn          = 900;
@@ -1236,6 +1292,19 @@ module tb_tl_cpl;
           test_name, lat_cpl_all);
       if (lat_ax_max > 2 || lat_cpl_max > 2 || lat_ax_max == 0 || lat_cpl_max == 0)
         fail("latency target missed");
+    end
+    if (mode == "rate_posted_writes" || mode == "rate_reads") begin
+      real   rate;
+      string what;
+      if (mode == "rate_reads") begin
+        rate = real'(r_beats) / real'(r_last - r_first + 1);
+        what = "R beats taken a cycle, 128-byte reads";
+      end else begin
+        rate = real'(w_beats) / real'(w_last - w_first + 1);
+        what = "W beats a cycle, 128-byte posted writes";
+      end
+      $display("MEASURE %s %s: %0.3f (target 0.95)", test_name, what, rate);
+      if (rate < 0.95) fail("rate target missed");
     end
     begin
       int stale_count;
