@@ -1148,7 +1148,8 @@ Messages between units travel as ``msg_beat_t``, one message per beat. The
 beat with ``sop`` carries the header slot in ``hdr`` and up to four of the
 slots after it in ``slots``. Every later beat carries up to four slots. The
 slots are a prefix of ``count`` (0 to 4, and at least 1 on a beat without
-``sop``), and ``eop`` marks the beat that ends the message. A one-slot message
+``sop``), and ``eop`` marks the beat that ends the message. Every beat but the
+last is full, so a message of n slots takes max(1, ceil((n - 1) / 4)) beats. A one-slot message
 is one beat with ``sop``, ``eop`` and ``count`` 0, and a 9-slot message takes
 two beats, so every stream between units carries 128-byte chunks at one chunk
 in two cycles, above the link's rate. The ``stamp`` is set on the ``sop`` beat
