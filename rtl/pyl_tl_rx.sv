@@ -93,6 +93,7 @@ module pyl_tl_rx
   logic                         np_empty;
   logic                         np_busy;
 
+  slot_t                        head_hdr;
   logic        [     LEN_W-1:0] head_len;
   logic        [   STAMP_W-1:0] head_stamp;
   logic                         init_valid;
@@ -139,6 +140,7 @@ module pyl_tl_rx
       .np_head_end_o    (np_head_end),
       .np_head_txn_end_o(np_head_txn_end),
       .np_head_room_i   (np_head_room),
+      .head_hdr_o       (head_hdr),
       .head_len_o       (head_len),
       .head_stamp_o     (head_stamp),
       .cpl_valid_o      (cpl_valid_o),
@@ -175,6 +177,7 @@ module pyl_tl_rx
       .tail_drop_i   (p_tail_drop),
       .txn_drop_i    (p_txn_drop),
       .head_push_i   (p_head_push),
+      .head_hdr_i    (head_hdr),
       .head_end_i    (p_head_end),
       .head_len_i    (head_len),
       .head_txn_end_i(p_head_txn_end),
@@ -205,6 +208,7 @@ module pyl_tl_rx
       .tail_drop_i   (np_tail_drop),
       .txn_drop_i    (np_txn_drop),
       .head_push_i   (np_head_push),
+      .head_hdr_i    (head_hdr),
       .head_end_i    (np_head_end),
       .head_len_i    (head_len),
       .head_txn_end_i(np_head_txn_end),

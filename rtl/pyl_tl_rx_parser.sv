@@ -46,8 +46,9 @@ module pyl_tl_rx_parser
     input  logic                   np_head_room_i,
 
     // Shared fields of a new message
-    output logic [  LEN_W-1:0] head_len_o,
-    output logic [STAMP_W-1:0] head_stamp_o,
+    output slot_t               head_hdr_o,
+    output logic  [  LEN_W-1:0] head_len_o,
+    output logic  [STAMP_W-1:0] head_stamp_o,
 
     // Completions to the requester
     output logic      cpl_valid_o,
@@ -91,7 +92,10 @@ module pyl_tl_rx_parser
     logic [4:0]             next_beat;
   } write_t;
 
+  // Three beats can enter in one cycle: the tail's full beat, the tail's
+  // last beat and a whole short completion
   localparam int unsigned CPL_DEPTH = 4;
+  localparam int unsigned CPL_PUSH_MAX = 3;
   localparam int unsigned CPL_PTR_W = $clog2(CPL_DEPTH);
 
   // ===========================================================================
@@ -118,7 +122,8 @@ module pyl_tl_rx_parser
   write_t np_write_q, np_write_d;
   logic [STAMP_W-1:0] p_count_q, p_count_d;
 
-  // Completion beats
+  // Completion beats, the open completion's partial beat apart
+  msg_beat_t partial_q, partial_d;
   msg_beat_t cpl_fifo_q[CPL_DEPTH];
   logic [CPL_PTR_W-1:0] cpl_wr_q;
   logic [CPL_PTR_W-1:0] cpl_rd_q;
@@ -306,6 +311,7 @@ module pyl_tl_rx_parser
       && ((is_p && !p_head_room_i) || (is_np && !np_head_room_i));
   assign accept = has_head && !malformed && !no_session && !overdraw;
 
+  assign head_hdr_o = hdr_slot;
   assign head_len_o = head_len;
   assign head_stamp_o = p_count_q + STAMP_W'(tail_p_done);
 
@@ -314,13 +320,16 @@ module pyl_tl_rx_parser
   // ===========================================================================
   pos_t p_tail_w, np_tail_w;
   pos_t p_head_w, np_head_w;
+  pos_t head_data;
+
+  assign head_data = head_take - 1'b1;
 
   assign p_tail_w = (open_live && open_class_q == OPEN_P && (tail_end || tail_cont) && !p_txn_drop)
       ? tail_take : '0;
   assign np_tail_w = (open_live && open_class_q == OPEN_NP && (tail_end || tail_cont) && !np_txn_drop)
       ? tail_take : '0;
-  assign p_head_w = (accept && is_p) ? head_take : '0;
-  assign np_head_w = (accept && is_np) ? head_take : '0;
+  assign p_head_w = (accept && is_p) ? head_data : '0;
+  assign np_head_w = (accept && is_np) ? head_data : '0;
 
   function automatic slot_t [BEAT_SLOTS-1:0] gather(slot_t [BEAT_SLOTS-1:0] slots, pos_t from,
                                                     pos_t tail_w, pos_t head_from);
@@ -333,7 +342,7 @@ module pyl_tl_rx_parser
 
   assign p_wr_count_o    = SLOT_CNT_W'(p_tail_w + p_head_w);
   assign p_tail_count_o  = SLOT_CNT_W'(p_tail_w);
-  assign p_wr_slots_o    = gather(cur_slots, cur_pos, p_tail_w, head_pos);
+  assign p_wr_slots_o    = gather(cur_slots, cur_pos, p_tail_w, head_pos + 1'b1);
   assign p_tail_end_o    = open_live && open_class_q == OPEN_P && tail_end;
   assign p_tail_drop_o   = open_live && open_class_q == OPEN_P && (tail_cut || tail_abort);
   assign p_txn_drop_o    = p_txn_drop;
@@ -343,7 +352,7 @@ module pyl_tl_rx_parser
 
   assign np_wr_count_o    = SLOT_CNT_W'(np_tail_w + np_head_w);
   assign np_tail_count_o  = SLOT_CNT_W'(np_tail_w);
-  assign np_wr_slots_o    = gather(cur_slots, cur_pos, np_tail_w, head_pos);
+  assign np_wr_slots_o    = gather(cur_slots, cur_pos, np_tail_w, head_pos + 1'b1);
   assign np_tail_end_o    = open_live && open_class_q == OPEN_NP && tail_end;
   assign np_tail_drop_o   = open_live && open_class_q == OPEN_NP && (tail_cut || tail_abort);
   assign np_txn_drop_o    = np_txn_drop;
@@ -354,13 +363,26 @@ module pyl_tl_rx_parser
   // ===========================================================================
   // Completion beats
   // ===========================================================================
-  // The tail beat goes first. A completion cut short, by an abort beat, a cut
-  // or a session end, is closed with an abort beat so the requester drops it.
+  // Slots are packed into beats of four data slots behind the header, so a
+  // beat of the tail may close the partial beat and the message's last beat
+  // at once. A completion cut short, by an abort beat, a cut or a session
+  // end, is closed with an abort beat so the requester drops it.
   logic cpl_open;
-  logic push_tail;
+  logic cpl_live;
+  logic cpl_cut;
+  logic cpl_tail;
+  pos_t partial_room;
+  pos_t fill_take;
+  pos_t rest_take;
+  logic push_fill;
+  logic push_rest;
+  logic push_first;
   logic push_head;
   logic cpl_pop;
-  msg_beat_t tail_beat;
+  msg_beat_t fill_beat;
+  msg_beat_t rest_beat;
+  msg_beat_t abort_beat;
+  msg_beat_t first_beat;
   msg_beat_t head_beat;
   logic [1:0] push_count;
 
@@ -371,37 +393,63 @@ module pyl_tl_rx_parser
   endfunction
 
   assign cpl_open = open_valid_q && !open_drop_q && open_class_q == OPEN_CPL;
-  assign push_tail = cpl_open && (killed || tail_abort || tail_cut
-                                  || ((tail_end || tail_cont) && tail_take != '0));
-  assign push_head = accept && is_cpl;
+  assign cpl_live = cpl_open && !killed;
+  assign cpl_cut = cpl_open && (killed || tail_abort || tail_cut);
+  assign cpl_tail = cpl_live && (tail_end || tail_cont) && tail_take != '0;
+  assign partial_room = pos_t'(BEAT_SLOTS) - pos_t'(partial_q.count);
+  assign fill_take = (tail_take < partial_room) ? tail_take : partial_room;
+  assign rest_take = tail_take - fill_take;
+  assign push_fill = cpl_tail && (fill_take == partial_room || (tail_end && rest_take == '0));
+  assign push_rest = cpl_tail && tail_end && rest_take != '0;
+  assign push_first = push_fill || cpl_cut;
+  assign push_head = accept && is_cpl && head_fits;
 
   always_comb begin
-    tail_beat = '0;
-    if (killed || tail_abort || tail_cut) begin
-      tail_beat.count = SLOT_CNT_W'(1);
-      tail_beat.eop   = 1'b1;
-      tail_beat.abort = 1'b1;
-    end else begin
-      tail_beat.slots = shift(cur_slots, cur_pos[1:0]);
-      tail_beat.count = SLOT_CNT_W'(tail_take);
-      tail_beat.eop   = tail_end;
+    fill_beat       = partial_q;
+    fill_beat.count = SLOT_CNT_W'(pos_t'(partial_q.count) + fill_take);
+    fill_beat.eop   = tail_end && rest_take == '0;
+    for (int lane = 0; lane < BEAT_SLOTS; lane++) begin
+      if (pos_t'(lane) >= pos_t'(partial_q.count) && pos_t'(lane) < pos_t'(fill_beat.count)) begin
+        fill_beat.slots[lane] = cur_slots[2'(cur_pos+pos_t'(lane)-pos_t'(partial_q.count))];
+      end
     end
 
+    rest_beat        = '0;
+    rest_beat.slots  = shift(cur_slots, 2'(cur_pos + fill_take));
+    rest_beat.count  = SLOT_CNT_W'(rest_take);
+    rest_beat.eop    = tail_end;
+
+    // Beats without sop need a slot, which the requester discards
+    abort_beat       = partial_q;
+    abort_beat.eop   = 1'b1;
+    abort_beat.abort = 1'b1;
+    if (!partial_q.sop && partial_q.count == '0) abort_beat.count = SLOT_CNT_W'(1);
+
+    first_beat      = cpl_cut ? abort_beat : fill_beat;
+
     head_beat       = '0;
-    head_beat.slots = shift(cur_slots, head_pos[1:0]);
-    head_beat.count = SLOT_CNT_W'(head_take);
+    head_beat.hdr   = hdr_slot;
+    head_beat.slots = shift(cur_slots, 2'(head_pos + 1'b1));
+    head_beat.count = SLOT_CNT_W'(head_data);
     head_beat.sop   = 1'b1;
     head_beat.eop   = head_fits;
     head_beat.stamp = head_stamp_o;
+
+    partial_d       = partial_q;
+    if (cpl_cut || push_fill) partial_d = '0;
+    if (cpl_tail && !push_fill) partial_d = fill_beat;
+    if (cpl_tail && rest_take != '0 && !tail_end) partial_d = rest_beat;
+    if (accept && is_cpl && !head_fits) partial_d = head_beat;
   end
 
-  assign push_count = 2'(push_tail) + 2'(push_head);
+  assign push_count = 2'(push_first) + 2'(push_rest) + 2'(push_head);
   assign cpl_pop = cpl_used_q != '0 && cpl_ready_i;
   assign cpl_used_d = cpl_used_q + (CPL_PTR_W + 1)'(push_count) - (CPL_PTR_W + 1)'(cpl_pop);
 
   always_ff @(posedge clk_i) begin
-    if (push_tail) cpl_fifo_q[cpl_wr_q] <= tail_beat;
-    if (push_head) cpl_fifo_q[cpl_wr_q+CPL_PTR_W'(push_tail)] <= head_beat;
+    if (push_first) cpl_fifo_q[cpl_wr_q] <= first_beat;
+    if (push_rest) cpl_fifo_q[cpl_wr_q+CPL_PTR_W'(push_first)] <= rest_beat;
+    if (push_head) cpl_fifo_q[cpl_wr_q+CPL_PTR_W'(push_first)+CPL_PTR_W'(push_rest)] <= head_beat;
   end
 
   // ===========================================================================
@@ -452,10 +500,11 @@ module pyl_tl_rx_parser
   // Beat hold and ready
   // ===========================================================================
   // A beat with several starts is held and taken one start a cycle. The ready
-  // also drops while the completion beats may not fit the next beat's two.
+  // also drops while a fresh beat's completion beats might not fit, which
+  // needs more than one beat waiting for the requester.
   assign hold_valid_d = cur_valid && more;
   assign hold_pos_d   = next_pos;
-  assign tready_d     = !hold_valid_d && cpl_used_d <= (CPL_PTR_W + 1)'(CPL_DEPTH - 2);
+  assign tready_d     = !hold_valid_d && cpl_used_d <= (CPL_PTR_W + 1)'(CPL_DEPTH - CPL_PUSH_MAX);
 
   // ===========================================================================
   // Registers
@@ -478,6 +527,7 @@ module pyl_tl_rx_parser
       p_write_q      <= '0;
       np_write_q     <= '0;
       p_count_q      <= '0;
+      partial_q      <= '0;
       cpl_wr_q       <= '0;
       cpl_rd_q       <= '0;
       cpl_used_q     <= '0;
@@ -507,6 +557,7 @@ module pyl_tl_rx_parser
       p_write_q <= p_write_d;
       np_write_q <= np_write_d;
       p_count_q <= p_count_d;
+      partial_q <= partial_d;
       cpl_wr_q <= cpl_wr_q + CPL_PTR_W'(push_count);
       cpl_rd_q <= cpl_rd_q + CPL_PTR_W'(cpl_pop);
       cpl_used_q <= cpl_used_d;
@@ -565,7 +616,13 @@ module pyl_tl_rx_parser
   `PYL_ASSERT(a_one_class_head, $onehot0({p_head_push_o, np_head_push_o, push_head, init_valid_o,
                                           credit_valid_o}))
   `PYL_ASSERT_KNOWN(a_known, {rx_axis_tready_o, cpl_valid_o, busy_o})
-  `PYL_COVER(c_tail_and_head, push_tail && push_head)
+  `PYL_ASSERT(a_partial_short, partial_q.count < SLOT_CNT_W'(BEAT_SLOTS))
+  `PYL_ASSERT(
+      a_cpl_count,
+      cpl_valid_o |-> cpl_beat_o.count <= SLOT_CNT_W'(BEAT_SLOTS) && (cpl_beat_o.sop || cpl_beat_o.count != '0))
+  `PYL_ASSERT(a_cpl_abort_eop, cpl_valid_o && cpl_beat_o.abort |-> cpl_beat_o.eop)
+  `PYL_COVER(c_three_pushes, push_first && push_rest && push_head)
+  `PYL_COVER(c_tail_and_head, push_first && push_head)
   `PYL_COVER(c_four_starts, fresh && rx_axis_tuser_i[BEAT_SLOTS-1:0] == '1)
   `PYL_COVER(c_cut, tail_cut)
 

@@ -13,7 +13,7 @@ module pyl_tl_rx_queue
     input logic clk_i,
     input logic rst_ni,
 
-    // Slots from the parser, tail of the open message first
+    // Data slots from the parser, tail of the open message first
     input  logic  [SLOT_CNT_W-1:0] wr_count_i,
     input  logic  [SLOT_CNT_W-1:0] tail_count_i,
     input  slot_t [BEAT_SLOTS-1:0] wr_slots_i,
@@ -21,6 +21,7 @@ module pyl_tl_rx_queue
     input  logic                   tail_drop_i,
     input  logic                   txn_drop_i,
     input  logic                   head_push_i,
+    input  slot_t                  head_hdr_i,
     input  logic                   head_end_i,
     input  logic  [     LEN_W-1:0] head_len_i,
     input  logic                   head_txn_end_i,
@@ -44,9 +45,9 @@ module pyl_tl_rx_queue
   // ===========================================================================
   // Geometry
   // ===========================================================================
-  // Headers and data share one ring, so a slot taken by the completer frees
-  // exactly the slot that its credit gives back to the peer
-  localparam int unsigned RING = HDR_CAP + DATA_CAP;
+  // Header slots sit in their own RAM beside the meta entries, so the data
+  // ring holds exactly the data credits and a sop beat reads five slots
+  localparam int unsigned RING = DATA_CAP;
   localparam int unsigned ROWS = RING / BEAT_SLOTS;
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned IDX_W = $clog2(RING);
@@ -132,7 +133,6 @@ module pyl_tl_rx_queue
   ring_ptr_t ring_head;
   meta_ptr_t meta_head;
   logic [IDX_W-1:0] list_base;
-  logic [USED_W-1:0] slots_used;
   logic [META_W:0] hdrs_used;
   logic [USED_W-1:0] data_used;
 
@@ -201,9 +201,8 @@ module pyl_tl_rx_queue
   assign list_base = (tail_drop_i || txn_drop_i) ? ring_head.idx : ring_wr_q.idx;
 
   // Room for the new message, against the slots the completer has taken
-  assign slots_used = ring_used(ring_head, ring_free_q);
+  assign data_used = ring_used(ring_head, ring_free_q);
   assign hdrs_used = meta_head - meta_free_q;
-  assign data_used = slots_used - USED_W'(hdrs_used);
   assign head_room_o = hdrs_used < (META_W + 1)'(HDR_CAP)
       && data_used + USED_W'(head_len_i) <= USED_W'(DATA_CAP) + 1'b1;
 
@@ -251,6 +250,25 @@ module pyl_tl_rx_queue
   end
 
   // ===========================================================================
+  // Header slots
+  // ===========================================================================
+  logic  hdr_re;
+  slot_t hdr_rdata;
+
+  pyl_ram_1r1w #(
+      .DEPTH(HDR_CAP),
+      .WIDTH(SLOT_W)
+  ) u_hdr_ram (
+      .clk_i  (clk_i),
+      .we_i   (head_push_i),
+      .waddr_i(meta_head[META_W-1:0]),
+      .wdata_i(head_hdr_i),
+      .re_i   (hdr_re),
+      .raddr_i(meta_rd_q[META_W-1:0]),
+      .rdata_o(hdr_rdata)
+  );
+
+  // ===========================================================================
   // Read side
   // ===========================================================================
   meta_t meta_cur;
@@ -271,12 +289,13 @@ module pyl_tl_rx_queue
   // During a flush only the rest of a transaction already offered goes out
   assign start_msg = !rd_open_q && visible && (!flush_q || rd_txn_open_q);
   assign issue = (!out_valid_q || ready_i) && (rd_open_q || start_msg);
-  assign msg_left = rd_open_q ? rd_left_q : LEN_W'(meta_cur.len_m1) + 1'b1;
+  assign msg_left = rd_open_q ? rd_left_q : LEN_W'(meta_cur.len_m1);
   assign issue_count = (msg_left > LEN_W'(BEAT_SLOTS)) ? SLOT_CNT_W'(BEAT_SLOTS) : SLOT_CNT_W'(msg_left);
   assign issue_eop = msg_left <= LEN_W'(BEAT_SLOTS);
   assign cur_txn_end = rd_open_q ? rd_txn_end_q : meta_cur.txn_end;
   assign flush_jump = flush_q && !rd_open_q && !rd_txn_open_q && !out_valid_q;
   assign bank_re = issue;
+  assign hdr_re = issue && !rd_open_q;
 
   always_comb begin
     ring_rd_d     = ring_rd_q;
@@ -375,7 +394,7 @@ module pyl_tl_rx_queue
         out_rot_q   <= ring_rd_q.idx[1:0];
       end
       freed_hdr_q  <= take && out_eop_q;
-      freed_data_q <= take ? out_count_q - SLOT_CNT_W'(out_eop_q) : '0;
+      freed_data_q <= take ? out_count_q : '0;
     end
   end
 
@@ -384,6 +403,7 @@ module pyl_tl_rx_queue
   // ===========================================================================
   always_comb begin
     beat_o       = '0;
+    beat_o.hdr   = out_sop_q ? hdr_rdata : '0;
     beat_o.count = out_count_q;
     beat_o.sop   = out_sop_q;
     beat_o.eop   = out_eop_q;
@@ -410,7 +430,8 @@ module pyl_tl_rx_queue
   `PYL_ASSERT(a_ring_bound, ring_used(ring_wr_q, ring_free_q) <= USED_W'(RING))
   `PYL_ASSERT(a_meta_bound, meta_wr_q - meta_free_q <= (META_W + 1)'(HDR_CAP))
   `PYL_ASSERT(a_read_committed, issue && !rd_open_q |-> visible)
-  `PYL_ASSERT(a_out_count, valid_o |-> beat_o.count != '0)
+  `PYL_ASSERT(a_out_count, valid_o && !beat_o.sop |-> beat_o.count != '0)
+  `PYL_ASSERT(a_out_count_max, valid_o |-> beat_o.count <= SLOT_CNT_W'(BEAT_SLOTS))
   `PYL_ASSERT_KNOWN(a_known, {valid_o, empty_o, busy_o, head_room_o})
 
 endmodule

@@ -79,6 +79,7 @@ module pyl_tl_rx_session
   // ===========================================================================
   logic link_rise, link_fall, enable_rise, enable_fall;
   logic link_change;
+  logic enable_change;
   logic drained;
   logic send;
 
@@ -86,7 +87,8 @@ module pyl_tl_rx_session
   assign link_fall = !link_up_i && link_up_q;
   assign enable_rise = enable_i && !enable_q;
   assign enable_fall = !enable_i && enable_q;
-  assign link_change = link_rise || link_fall || enable_rise || enable_fall;
+  assign enable_change = enable_rise || enable_fall;
+  assign link_change = link_rise || link_fall || enable_change;
 
   // The completer's idle flag is a cycle behind a beat it has just taken, so
   // it must hold for two cycles
@@ -102,12 +104,13 @@ module pyl_tl_rx_session
     stale_d         = stale_q;
 
     // New attempt or end without one. An init already requested then goes
-    // out stale and does not count as sent.
+    // out stale and does not count as sent. An edge of the enable keeps the
+    // peer's init, which the peer will not send again.
     if (link_change) begin
-      init_sent_d     = 1'b0;
-      init_received_d = 1'b0;
-      stale_d         = pending_q;
+      init_sent_d = 1'b0;
+      stale_d     = pending_q;
     end
+    if (link_rise || link_fall) init_received_d = 1'b0;
 
     // The transmitter's answer to an init request
     if (init_sent_i && pending_q) begin
@@ -249,5 +252,6 @@ module pyl_tl_rx_session
   `PYL_ASSERT_KNOWN(a_known, {session_up_o, session_end_o, init_send_o, busy_o})
   `PYL_COVER(c_restart, init_valid_i && session_up_q && !init_hdr_i.reply)
   `PYL_COVER(c_late_reply, init_valid_i && session_up_q && init_hdr_i.reply)
+  `PYL_COVER(c_init_while_disabled, init_valid_i && !enable_q)
 
 endmodule

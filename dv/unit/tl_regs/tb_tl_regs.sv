@@ -139,8 +139,21 @@ module tb_tl_regs;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     if (pready || irq) fail("pready or irq high in reset");
+
+    // Setup phase in the first cycle after reset, no wait state
     @(negedge clk);
     rst_n = 1'b1;
+    psel = 1'b1;
+    paddr = A_ID;
+    if (pready) fail("pready high in the first cycle after reset");
+    @(negedge clk);
+    penable = 1'b1;
+    if (!pready || prdata !== 32'h504C5401 || pslverr) begin
+      fail("read set up in the first cycle after reset not completed in the second");
+    end
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
 
     // Reset values
     expect_read(A_ID, 32'h504C5401);
@@ -226,6 +239,24 @@ module tb_tl_regs;
     @(posedge clk);
     if (irq) fail("irq high with its source disabled");
     expect_write(A_IRQ_STATUS, 32'h10, 4'hf, 1'b0);
+
+    // Setup phase in reset, one wait state
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    psel = 1'b1;
+    pwrite = 1'b0;
+    paddr = A_CTRL;
+    @(negedge clk);
+    rst_n = 1'b1;
+    penable = 1'b1;
+    if (pready) fail("pready high in the first cycle after reset");
+    @(negedge clk);
+    if (!pready || prdata !== 32'h1 || pslverr) fail("read set up in reset not completed");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_read(A_IRQ_ENABLE, 32'h0);
 
     if (errors == 0) $display("PASS %s", test_name);
     $finish;

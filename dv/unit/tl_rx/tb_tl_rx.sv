@@ -141,6 +141,7 @@ module tb_tl_rx;
     slot_t      slots[16];
     int         id;
     int         cut;        // slots sent before an abort beat, 0 when whole
+    int         trunc;      // slots sent before the next start, 0 when whole
     int         txn_last;   // id of the message that completes its transaction
     bit         txn_first;
     logic [15:0] stamp;
@@ -230,6 +231,10 @@ module tb_tl_rx;
     // The header ends that write even when the rest of its message is cut
     if (msg.cut != 0) begin
       exp_aborted++;
+      return;
+    end
+    if (msg.trunc != 0) begin
+      exp_malformed++;
       return;
     end
 
@@ -322,10 +327,13 @@ module tb_tl_rx;
   int           slot_ids[4];
   bit           slot_last[4];
   int           beat_slots;
+  longint       accept_slots;
+  longint       accept_first;
+  longint       accept_last;
 
   task automatic push_msg(ref msg_t msg);
     int count;
-    count = (msg.cut != 0) ? msg.cut : msg.nslots;
+    count = (msg.cut != 0) ? msg.cut : (msg.trunc != 0) ? msg.trunc : msg.nslots;
     for (int index = 0; index < count; index++) begin
       stream_q.push_back('{data: msg.slots[index], id: msg.id, first: index == 0,
                            last: index == msg.nslots - 1, cut: index == count - 1 && msg.cut != 0});
@@ -383,6 +391,9 @@ module tb_tl_rx;
       @(posedge clk);
       if (tvalid && tready && rst_n) begin
         starts_in_beat = $countones(tuser[3:0]);
+        if (accept_slots == 0) accept_first = longint'(cycle);
+        accept_last = longint'(cycle);
+        accept_slots += beat_slots;
         if (starts_in_beat > 1) multi_until = longint'(cycle) + starts_in_beat - 1;
         for (int slot = 0; slot < beat_slots; slot++) begin
           if (slot_last[slot]) accepted_at[slot_ids[slot]] = longint'(cycle);
@@ -413,6 +424,8 @@ module tb_tl_rx;
   int     count_p_received, count_np_received, count_cpl_received;
   int     count_start, count_end, count_peer_freed, count_peer_cap;
   bit     offered_p, offered_np;
+  bit     strict_ready;
+  longint cpl_beats_out;
 
   initial begin
     p_ready = 1'b0;
@@ -459,23 +472,28 @@ module tb_tl_rx;
   task automatic take_beat(input string klass, input msg_beat_t beat, ref slot_t got[$],
                            ref bit in_msg, ref msg_t exp_q[$], input bit stamped,
                            ref logic [15:0] stamp, ref int delivered, input bit credited);
-    if (beat.count == 0 || beat.count > 4) fail($sformatf("%s beat count %0d", klass, beat.count));
+    if (beat.count > 4 || (!beat.sop && beat.count == 0)) begin
+      fail($sformatf("%s beat count %0d with sop %0b", klass, beat.count, beat.sop));
+    end
     if (beat.sop == in_msg) fail($sformatf("%s sop %0b inside message %0b", klass, beat.sop, in_msg));
+
+    // Every beat but the last carries four slots behind the header
+    if (!beat.eop && beat.count != 4) begin
+      fail($sformatf("%s beat of %0d slots before the end of its message", klass, beat.count));
+    end
     if (beat.sop) begin
       got.delete();
+      got.push_back(beat.hdr);
       stamp = beat.stamp;
     end
     for (int slot = 0; slot < int'(beat.count); slot++) got.push_back(beat.slots[slot]);
     if (credited) begin
       int index;
       index = (klass == "P") ? 0 : 2;
-      if (beat.eop) begin
-        freed_count[index]++;
-        freed_count[index+1] += int'(beat.count) - 1;
-      end else begin
-        freed_count[index+1] += int'(beat.count);
-      end
+      if (beat.eop) freed_count[index]++;
+      freed_count[index+1] += int'(beat.count);
     end
+    if (klass == "CPL") cpl_beats_out++;
     in_msg = !beat.eop;
     if (beat.eop) begin
       if (beat.abort) begin
@@ -542,9 +560,9 @@ module tb_tl_rx;
       count_peer_cap     += int'(peer_cap_valid);
 
       // Ready low only while a beat with several starts is taken, or while
-      // completion beats are backed up
-      if (longint'(cycle) > release_cycle + 1 && !tready && !cpl_valid
-          && longint'(cycle) > multi_until) begin
+      // completion beats wait for the requester
+      if (longint'(cycle) > release_cycle + 1 && !tready && longint'(cycle) > multi_until
+          && (strict_ready || !cpl_valid)) begin
         fail("rx_axis_tready low without several starts in the beat");
       end
     end else if (cycle > 1) begin
@@ -617,6 +635,7 @@ module tb_tl_rx;
     msg.nslots = nslots;
     msg.id     = next_id++;
     msg.cut    = 0;
+    msg.trunc  = 0;
     msg.txn_last = msg.id;
     msg.stamp  = '0;
     accepted_at[msg.id] = -1;
@@ -670,7 +689,11 @@ module tb_tl_rx;
       end else if (pick <= 60) begin
         msg = new_msg(MSG_NP_RD, 1);
         msg.slots[0] = make_hdr(MSG_NP_RD, 1, rnd(0, 63), 0, 0, 1'b0, 3'(rnd(0, 6)), 2'(rnd(0, 2)));
-        if (open_write[1] != 0) begin
+
+        // A read inside a non-posted write ends that write
+        if (open_write[1] != 0 && rnd(1, 100) <= error_pct) begin
+          open_write[1] = 0;
+        end else if (open_write[1] != 0) begin
           msg = write_chunk(1);
         end
       end else if (pick <= 70) begin
@@ -692,9 +715,11 @@ module tb_tl_rx;
       // Errors
       if (rnd(1, 100) <= error_pct) begin
         int kind;
-        kind = rnd(0, 4);
+        kind = rnd(0, 5);
         if (kind == 0 && msg.nslots > 1) begin
           msg.cut = rnd(1, msg.nslots - 1);
+        end else if (kind == 5 && msg.nslots > 1 && index < count - 1) begin
+          msg.trunc = rnd(1, msg.nslots - 1);
         end else if (kind == 1) begin
           msg.slots[0][7:4] = 4'(3'(rnd(0, 3)) == 0 ? 2 : (rnd(0, 1) ? 7 : 4'hE));
         end else if (kind == 2 && msg.mtype inside {MSG_P_WR, MSG_NP_WR, MSG_NP_RD}) begin
@@ -962,16 +987,18 @@ module tb_tl_rx;
     link_up = 1'b1;
     bring_up();
 
-    // Enable cleared and set again
+    // Enable cleared and set again, the peer's init kept
     @(negedge clk);
     enable = 1'b0;
     wait_quiet();
     model_session_end();
-    expect_state(1'b0, 1'b0, 1'b0);
+    expect_state(1'b0, 1'b0, 1'b1);
     expect_no_init(60);
     @(negedge clk);
     enable = 1'b1;
-    bring_up();
+    expect_init(1'b1, 40);
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
     random_traffic(200, 0);
     final_checks(1'b1);
     if (count_end != 4 || count_start != 5) begin
@@ -1098,15 +1125,111 @@ module tb_tl_rx;
     freed_count = '{default: 0};
     rst_n = 1'b1;
     release_cycle = longint'(cycle);
-    @(posedge clk);
-    if (tready) fail("rx_axis_tready high in the cycle reset ends");
-    wait_cycles(2);
-    if (beat_pending) fail("beat held at reset release not taken in the second cycle");
+
+    // Not taken at the first edge, ready from it, taken at the second
+    @(negedge clk);
+    if (!beat_pending) fail("beat offered in the first cycle after reset taken in that cycle");
+    if (!tready) fail("rx_axis_tready still low after the first edge after reset");
+    @(negedge clk);
+    if (beat_pending) fail("beat offered in the first cycle after reset not taken in the second");
     expect_init(1'b1, 40);
     expect_state(1'b1, 1'b1, 1'b1);
     model_session = 1'b1;
     random_traffic(n_msgs / 2, 5);
     final_checks(1'b0);
+  endtask
+
+  // Peer's init while disabled, then kept across the enable, and an init
+  // request made stale by an enable edge before the transmitter answers it
+  task automatic test_enable();
+    expect_no_init(60);
+    expect_state(1'b0, 1'b0, 1'b0);
+    send_init(1'b0);
+    wait_quiet();
+    expect_state(1'b0, 1'b0, 1'b1);
+    expect_no_init(20);
+    @(negedge clk);
+    enable = 1'b1;
+    expect_init(1'b1, 40);
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
+    random_traffic(200, 0);
+    wait_quiet();
+
+    // Disabled while up, the peer restarts meanwhile
+    @(negedge clk);
+    enable = 1'b0;
+    wait_quiet();
+    model_session_end();
+    expect_state(1'b0, 1'b0, 1'b1);
+    if (count_end != 1) fail("no session end on CTRL.ENABLE cleared");
+    send_init(1'b0);
+    wait_quiet();
+    expect_state(1'b0, 1'b0, 1'b1);
+    expect_no_init(40);
+
+    // Stale request: the enable drops and rises before init_sent
+    init_sent_delay = 30;
+    @(negedge clk);
+    enable = 1'b1;
+    repeat (40) begin
+      if (init_requests != init_checked) break;
+      @(posedge clk);
+    end
+    if (init_requests == init_checked) fail("no init request after CTRL.ENABLE set");
+    init_checked = init_requests;
+    init_sent_delay = 3;
+    @(negedge clk);
+    enable = 1'b0;
+    wait_cycles(3);
+    @(negedge clk);
+    enable = 1'b1;
+    repeat (40) begin
+      @(posedge clk);
+      if (init_sent) break;
+    end
+    wait_cycles(2);
+    if (init_sent_flag || session_up) fail("stale init counted as sent");
+    expect_init(1'b1, 80);
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
+    random_traffic(200, 0);
+    final_checks(1'b1);
+    if (count_start != 2 || count_end != 1) begin
+      fail($sformatf("%0d session starts and %0d ends, expected 2 and 1", count_start, count_end));
+    end
+  endtask
+
+  // 9-slot completions back to back in full beats, the requester always ready
+  task automatic test_cpl_rate();
+    longint cycles;
+    longint beats_before;
+    idle_pct = 0;
+    full_beat_pct = 100;
+    bring_up();
+    wait_quiet();
+    strict_ready = 1'b1;
+    accept_slots = 0;
+    beats_before = cpl_beats_out;
+    for (int index = 0; index < n_msgs; index++) begin
+      msg_t msg;
+      msg = new_msg(MSG_CPL_RD, 9);
+      msg.slots[0] = make_hdr(MSG_CPL_RD, 9, index % 64, 0, 8, 1'b1, 3'd4, 2'd1);
+      fill_data(msg);
+      send(msg, 1'b0);
+    end
+    wait_stream();
+    strict_ready = 1'b0;
+    final_checks(1'b1);
+    cycles = accept_last - accept_first + 1;
+    if (cpl_beats_out - beats_before != 2 * n_msgs) begin
+      fail($sformatf("%0d completion beats for %0d 9-slot completions", cpl_beats_out - beats_before,
+                     n_msgs));
+    end
+    if (accept_slots != 9 * n_msgs) fail($sformatf("%0d slots taken", accept_slots));
+    $display("MEASURE %s %0.3f slots a cycle at rx_axis, %0d slots in %0d cycles, %0d completions",
+             test_name, real'(accept_slots) / real'(cycles), accept_slots, cycles, delivered_cpl);
+    if (accept_slots * 100 < cycles * 399) fail("rx_axis below four slots a cycle");
   endtask
 
   // ===========================================================================
@@ -1131,8 +1254,11 @@ module tb_tl_rx;
     init_sent_delay = 3;
     model_session = 1'b0;
     model_p_count = '0;
+    strict_ready = 1'b0;
+    cpl_beats_out = 0;
+    accept_slots = 0;
     link_up = 1'b1;
-    enable = 1'b1;
+    enable = test_name != "rx_enable";
     mgr_idle = 1'b1;
     clear_model();
     rst_n = 1'b0;
@@ -1145,6 +1271,8 @@ module tb_tl_rx;
     else if (test_name == "rx_drain") test_drain();
     else if (test_name == "rx_overdraw") test_overdraw();
     else if (test_name == "rx_reset") test_reset();
+    else if (test_name == "rx_enable") test_enable();
+    else if (test_name == "rx_cpl_rate") test_cpl_rate();
     else fail("unknown test");
 
     if (errors == 0) $display("PASS %s", test_name);
