@@ -395,10 +395,10 @@ module pyl_tl_req
   `PYL_ASSERT_HANDSHAKE(a_b, b_valid_o, b_ready_i, b_o)
   `PYL_ASSERT_HANDSHAKE(a_r, r_valid_o, r_ready_i, r_o)
   `PYL_ASSERT(a_p_sop_header,
-              (p_valid_o && p_beat_o.sop) |-> p_beat_o.slots[0][7:4] inside {MSG_P_WR, MSG_P_DATA})
+              (p_valid_o && p_beat_o.sop) |-> p_beat_o.hdr[7:4] inside {MSG_P_WR, MSG_P_DATA})
   `PYL_ASSERT(
       a_np_sop_header,
-      (np_valid_o && np_beat_o.sop) |-> np_beat_o.slots[0][7:4] inside {MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD})
+      (np_valid_o && np_beat_o.sop) |-> np_beat_o.hdr[7:4] inside {MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD})
   `PYL_ASSERT(a_local_in_order, (np_local_valid && wr_local_valid) |-> !wr_local_ready)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {aw_ready_o, w_ready_o, ar_ready_o, b_valid_o, r_valid_o,
                                    p_valid_o, np_valid_o, cpl_ready_o, busy_o})

@@ -90,7 +90,7 @@ module pyl_tl_req_cpl
   logic           late;
   take_e          take_new;
 
-  assign hdr = in_q.slots[0];
+  assign hdr = in_q.hdr;
   assign lk_tag_o = tag_t'(hdr.common.tag);
   assign spb = beat_slots(lk_info_i.size);
   assign beat_end = 5'(hdr.common.beat) + hdr.common.nbeats;
@@ -128,12 +128,10 @@ module pyl_tl_req_cpl
   logic [2*CHUNK_SLOTS-1:0] ctx_resp_d, ctx_resp_q;
 
   logic       sop_here;
-  logic [2:0] first_data;
   logic [3:0] index_after;
   logic       finish;
 
-  assign sop_here   = in_valid_q && in_q.sop;
-  assign first_data = in_q.sop ? 3'd1 : 3'd0;
+  assign sop_here = in_valid_q && in_q.sop;
 
   always_comb begin
     ctx_active_d = ctx_active_q;
@@ -162,7 +160,7 @@ module pyl_tl_req_cpl
       ctx_resp_d   = hdr.resp[2*CHUNK_SLOTS-1:0];
     end
     if (in_valid_q && (ctx_active_q || in_q.sop)) begin
-      ctx_index_d = ctx_index_d + 4'(in_q.count) - 4'(first_data);
+      ctx_index_d = ctx_index_d + 4'(in_q.count);
     end
     if (finish) begin
       ctx_active_d = 1'b0;
@@ -203,8 +201,8 @@ module pyl_tl_req_cpl
   // ===========================================================================
   // Data slots to the completion buffer
   // ===========================================================================
-  // Slot s of this beat is data slot index + s - first_data, placed at the
-  // chunk's base plus that index. Four consecutive slots hit four banks.
+  // Slot s of this beat is data slot index + s, placed at the chunk's base
+  // plus that index. Four consecutive slots hit four banks.
   logic [3:0] index_now;
 
   assign index_now = in_q.sop ? 4'd0 : ctx_index_q;
@@ -218,10 +216,10 @@ module pyl_tl_req_cpl
     for (int s = 0; s < BEAT_SLOTS; s++) begin
       logic [4:0] data_index;
       cbuf_addr_t addr;
-      data_index = 5'(index_now) + 5'(s) - 5'(first_data);
+      data_index = 5'(index_now) + 5'(s);
       addr = ctx_base_d + cbuf_addr_t'(data_index);
       if (in_valid_q && (ctx_active_q || in_q.sop) && ctx_take_d == TAKE_GOOD
-          && s >= int'(first_data) && s < int'(in_q.count) && data_index < 5'(ctx_limit_d)) begin
+          && s < int'(in_q.count) && data_index < 5'(ctx_limit_d)) begin
         wr_en_o[addr[1:0]]   = 1'b1;
         wr_row_o[addr[1:0]]  = addr[CBUF_ADDR_W-1:2];
         wr_data_o[addr[1:0]] = in_q.slots[s];
@@ -270,7 +268,7 @@ module pyl_tl_req_cpl
   // Assertions
   // ===========================================================================
   `PYL_ASSERT(a_ready_high, cpl_valid_i |-> cpl_ready_o)
-  `PYL_ASSERT(a_count, in_valid_q |-> in_q.count != '0 && 32'(in_q.count) <= BEAT_SLOTS)
+  `PYL_ASSERT(a_count, in_valid_q |-> (in_q.sop || in_q.count != '0) && 32'(in_q.count) <= BEAT_SLOTS)
   `PYL_ASSERT(a_sop_starts, (in_valid_q && !in_q.sop) |-> ctx_active_q)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {cpl_ready_o, up_valid_o, late_last_o, unexpected_o})
   `PYL_COVER(c_late, late_last_o)

@@ -153,8 +153,7 @@ module pyl_tl_req_np
     if (rd_ready_o) begin
       out_valid_d             = 1'b1;
       out_beat_d              = '0;
-      out_beat_d.slots[0]     = rd_hdr;
-      out_beat_d.count        = SLOT_CNT_W'(1);
+      out_beat_d.hdr          = rd_hdr;
       out_beat_d.sop          = 1'b1;
       out_beat_d.eop          = 1'b1;
       out_append_d            = 1'b1;
@@ -186,7 +185,7 @@ module pyl_tl_req_np
         out_append_d = wr_final;
         out_tag_d    = wr_start ? tag_next_i : lock_tag_q;
         if (wr_sop) begin
-          out_beat_d.slots[0][15:8] = TAG_FIELD_W'(out_tag_d);
+          out_beat_d.hdr[15:8] = TAG_FIELD_W'(out_tag_d);
         end
         out_beat_d.stamp = '0;
         out_beat_d.abort = 1'b0;

@@ -15,7 +15,7 @@ package pyl_tl_req_pkg;
   localparam int unsigned CBUF_BANKS = 4;
   localparam int unsigned CBUF_ROWS = CBUF_SLOTS / CBUF_BANKS;
   localparam int unsigned CBUF_ROW_W = $clog2(CBUF_ROWS);
-  localparam int unsigned MSG_SLOTS = 2 + CHUNK_SLOTS;
+  localparam int unsigned BODY_SLOTS = 1 + CHUNK_SLOTS;
   localparam int unsigned ROOM_W = CBUF_ADDR_W + 1;
   localparam int unsigned TXN_SLOTS_W = 7;
 

@@ -455,19 +455,19 @@ module pyl_tl_req_wr
   req_hdr_t       hdr;
   logic     [3:0] data_slots;
   logic           need_strb;
-  logic     [3:0] total_slots;
+  logic     [3:0] body_slots;
   logic           first_msg;
   slot_t          strb_slot;
-  slot_t          msg_slot    [MSG_SLOTS];
+  slot_t          body_slot   [BODY_SLOTS];
 
-  assign first_msg   = cur_chunk_first == '0;
-  assign data_slots  = 4'((4'(cur_chunk_beat) + 4'd1) * 4'(spb));
-  assign need_strb   = !merged_full;
-  assign total_slots = 4'd1 + 4'(need_strb) + data_slots;
+  assign first_msg  = cur_chunk_first == '0;
+  assign data_slots = 4'((4'(cur_chunk_beat) + 4'd1) * 4'(spb));
+  assign need_strb  = !merged_full;
+  assign body_slots = 4'(need_strb) + data_slots;
 
   always_comb begin
     hdr = '0;
-    hdr.common.len = total_slots - 4'd1;
+    hdr.common.len = body_slots;
     hdr.common.mtype  = cur_posted ? (first_msg ? MSG_P_WR : MSG_P_DATA)
                                    : (first_msg ? MSG_NP_WR : MSG_NP_DATA);
     hdr.common.id = cur_ax.id;
@@ -487,22 +487,20 @@ module pyl_tl_req_wr
     end
   end
 
+  // Strobe slot, if any, ahead of the data
   always_comb begin
     for (int i = 0; i < CHUNK_SLOTS; i++) begin
       strb_slot[i*SLOT_BYTES+:SLOT_BYTES] = (i < int'(data_slots)) ? merged_strb[i] : '0;
     end
-    msg_slot[0] = hdr;
-    for (int i = 1; i < MSG_SLOTS; i++) begin
-      msg_slot[i] = '0;
-    end
+    body_slot[CHUNK_SLOTS] = '0;
     if (need_strb) begin
-      msg_slot[1] = strb_slot;
+      body_slot[0] = strb_slot;
       for (int i = 0; i < CHUNK_SLOTS; i++) begin
-        msg_slot[2+i] = merged_slot[i];
+        body_slot[1+i] = merged_slot[i];
       end
     end else begin
       for (int i = 0; i < CHUNK_SLOTS; i++) begin
-        msg_slot[1+i] = merged_slot[i];
+        body_slot[i] = merged_slot[i];
       end
     end
   end
@@ -510,9 +508,12 @@ module pyl_tl_req_wr
   // ===========================================================================
   // Emission
   // ===========================================================================
+  // The sop beat carries the header beside the first four body slots, so a
+  // chunk of eight data slots leaves in two beats.
   logic em_valid_d, em_valid_q;
-  slot_t em_slot_q[MSG_SLOTS];
-  logic [3:0] em_total_d, em_total_q;
+  slot_t em_hdr_q;
+  slot_t em_slot_q[BODY_SLOTS];
+  logic [3:0] em_body_d, em_body_q;
   logic [1:0] em_index_d, em_index_q;
   logic em_np_d, em_np_q;
   logic                     em_first_q;
@@ -529,11 +530,12 @@ module pyl_tl_req_wr
   always_comb begin
     logic [4:0] start;
     logic [4:0] rest;
-    start   = 5'(em_index_q) << 2;
-    rest    = 5'(em_total_q) - start;
-    em_beat = '0;
+    start       = 5'(em_index_q) << 2;
+    rest        = 5'(em_body_q) - start;
+    em_beat     = '0;
+    em_beat.hdr = em_hdr_q;
     for (int s = 0; s < BEAT_SLOTS; s++) begin
-      em_beat.slots[s] = (int'(start) + s < MSG_SLOTS) ? em_slot_q[int'(start)+s] : '0;
+      em_beat.slots[s] = (int'(start) + s < BODY_SLOTS) ? em_slot_q[int'(start)+s] : '0;
     end
     em_eop        = rest <= 5'd4;
     em_beat.count = em_eop ? SLOT_CNT_W'(rest) : SLOT_CNT_W'(4);
@@ -559,7 +561,7 @@ module pyl_tl_req_wr
 
   always_comb begin
     em_valid_d = em_valid_q;
-    em_total_d = em_total_q;
+    em_body_d  = em_body_q;
     em_index_d = em_index_q;
     em_np_d    = em_np_q;
     if (em_take) begin
@@ -570,7 +572,7 @@ module pyl_tl_req_wr
     end
     if (em_load) begin
       em_valid_d = 1'b1;
-      em_total_d = total_slots;
+      em_body_d  = body_slots;
       em_index_d = '0;
       em_np_d    = !cur_posted;
     end
@@ -579,12 +581,12 @@ module pyl_tl_req_wr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       em_valid_q <= 1'b0;
-      em_total_q <= '0;
+      em_body_q  <= '0;
       em_index_q <= '0;
       em_np_q    <= 1'b0;
     end else begin
       em_valid_q <= em_valid_d;
-      em_total_q <= em_total_d;
+      em_body_q  <= em_body_d;
       em_index_q <= em_index_d;
       em_np_q    <= em_np_d;
     end
@@ -593,7 +595,8 @@ module pyl_tl_req_wr
   // Message content, qualified by em_valid_q
   always_ff @(posedge clk_i) begin
     if (em_load) begin
-      em_slot_q       <= msg_slot;
+      em_hdr_q        <= hdr;
+      em_slot_q       <= body_slot;
       em_first_q      <= first_msg;
       em_txn_last_q   <= txn_end;
       em_burst_last_q <= last_txn;

@@ -624,6 +624,12 @@ module tb_tl_req;
     end
   endtask
 
+  // Slot count of one beat, section 14.1
+  task automatic check_count(string port, msg_beat_t mb);
+    if (mb.count > 3'd4) fail($sformatf("%s beat of %0d slots", port, mb.count));
+    if (!mb.sop && mb.count == '0) fail($sformatf("%s beat without sop carries no slot", port));
+  endtask
+
   task automatic take_np_message(slot_v got[$]);
     int mtype = got[0][7:4];
     int tag = got[0][15:8];
@@ -699,11 +705,13 @@ module tb_tl_req;
       if (np_valid && np_first_at < 0) np_first_at = longint'(cycle);
       if (p_valid && p_first_at < 0) p_first_at = longint'(cycle);
       if (p_valid && p_ready) begin
-        p_slots += int'(p_beat.count);
+        p_slots += int'(p_beat.count) + int'(p_beat.sop);
         p_last_at = longint'(cycle);
       end
       if (p_valid && p_ready) begin
         if (p_beat.sop != (p_acc.size() == 0)) fail("P sop out of place");
+        check_count("P", p_beat);
+        if (p_beat.sop) p_acc.push_back(p_beat.hdr);
         for (int s = 0; s < int'(p_beat.count); s++) p_acc.push_back(p_beat.slots[s]);
         if (p_beat.eop) begin
           msg_s m;
@@ -722,6 +730,8 @@ module tb_tl_req;
       if (np_valid && np_ready) begin
         if (np_beat.sop != (np_acc.size() == 0)) fail("NP sop out of place");
         if (np_beat.sop) np_epoch = drops_done;
+        check_count("NP", np_beat);
+        if (np_beat.sop) np_acc.push_back(np_beat.hdr);
         for (int s = 0; s < int'(np_beat.count); s++) np_acc.push_back(np_beat.slots[s]);
         if (np_beat.eop) begin
           if (np_wr_txn >= 0 && np_acc[0][7:4] == 4'h6) fail("read between chunks of a write");
@@ -747,6 +757,7 @@ module tb_tl_req;
   far_s  far_q[$];
   slot_v cpl_msg[$];
   int    cpl_pos;
+  longint cpl_eop_at;
   bit    cpl_abort;
   int    cpl_stamp;
   int    withheld_left;
@@ -892,10 +903,11 @@ module tb_tl_req;
     end else begin
       if (cpl_valid && cpl_ready) begin
         if (cpl_beat.eop) begin
+          cpl_eop_at = longint'(cycle);
           cpl_msg.delete();
           cpl_pos = 0;
         end else begin
-          cpl_pos += 4;
+          cpl_pos += int'(cpl_beat.count) + int'(cpl_beat.sop);
         end
       end
       if (cpl_msg.size() == 0 && session_up && !(cpl_valid && !cpl_ready)) begin
@@ -918,11 +930,14 @@ module tb_tl_req;
         end
       end
       if (cpl_msg.size() > 0 && cpl_pos < cpl_msg.size()) begin
+        // The sop beat carries the header beside up to four slots
         automatic msg_beat_t mb = '0;
-        automatic int rest = cpl_msg.size() - cpl_pos;
+        automatic int first = (cpl_pos == 0) ? 1 : cpl_pos;
+        automatic int rest = cpl_msg.size() - first;
+        if (cpl_pos == 0) mb.hdr = cpl_msg[0];
         mb.count = 3'((rest > 4) ? 4 : rest);
         for (int s = 0; s < 4; s++) begin
-          if (cpl_pos + s < cpl_msg.size()) mb.slots[s] = cpl_msg[cpl_pos+s];
+          if (first + s < cpl_msg.size()) mb.slots[s] = cpl_msg[first+s];
         end
         mb.sop   = cpl_pos == 0;
         mb.eop   = rest <= 4;
@@ -951,7 +966,9 @@ module tb_tl_req;
   endfunction
 
   // Answers taken at an edge count as outstanding for an AW at the same edge
-  int np_closed[$];
+  int     np_closed [$];
+  longint r_valid_at;
+  longint b_valid_at;
 
   always @(negedge clk) begin
     while (np_closed.size() > 0) np_open[np_closed.pop_front()]--;
@@ -1041,6 +1058,8 @@ module tb_tl_req;
           answered_bursts++;
         end
       end
+      if (r_valid && r_valid_at < 0) r_valid_at = longint'(cycle);
+      if (b_valid && b_valid_at < 0) b_valid_at = longint'(cycle);
       r_ready <= chance(r_ready_pct);
       b_ready <= chance(b_ready_pct);
       if (events.unexpected) unexpected_seen++;
@@ -1145,22 +1164,36 @@ module tb_tl_req;
   task automatic measure_latency();
     int lat_rd;
     int lat_wr;
+    int lat_r;
+    int lat_b;
     np_ready_pct = 100;
     p_ready_pct  = 100;
     repeat (20) @(posedge clk);
     np_first_at = -1;
+    r_valid_at  = -1;
     make_simple(0, 64'h1000, 6, 0, '0);
     while (np_first_at < 0) @(posedge clk);
     lat_rd = int'(np_first_at - ar_taken_at);
     $display("MEASURE %s ar_to_np_slot_cycles %0d", test_name, lat_rd);
+    while (r_valid_at < 0) @(posedge clk);
+    lat_r = int'(r_valid_at - cpl_eop_at);
+    $display("MEASURE %s cpl_to_rvalid_cycles %0d", test_name, lat_r);
     repeat (200) @(posedge clk);
     p_first_at = -1;
     make_simple(1, 64'h2004, 2, 3, 64'hf0);
     while (p_first_at < 0) @(posedge clk);
     lat_wr = int'(p_first_at - w_taken_at);
     $display("MEASURE %s w_to_p_slot_cycles %0d", test_name, lat_wr);
+    repeat (200) @(posedge clk);
+    b_valid_at = -1;
+    make_simple(1, 64'h3000, 6, 0, '1);
+    while (b_valid_at < 0) @(posedge clk);
+    lat_b = int'(b_valid_at - cpl_eop_at);
+    $display("MEASURE %s cpl_to_bvalid_cycles %0d", test_name, lat_b);
     if (lat_rd > 2) fail($sformatf("AR to NP slot took %0d cycles", lat_rd));
     if (lat_wr > 2) fail($sformatf("W to P slot took %0d cycles", lat_wr));
+    if (lat_r > 2) fail($sformatf("completion to RVALID took %0d cycles", lat_r));
+    if (lat_b > 2) fail($sformatf("completion to BVALID took %0d cycles", lat_b));
   endtask
 
   initial begin
@@ -1178,6 +1211,9 @@ module tb_tl_req;
     drops_done = 0;
     np_first_at = 0;
     p_first_at = 0;
+    r_valid_at = 0;
+    b_valid_at = 0;
+    cpl_eop_at = 0;
     unexpected_sent = 0;
     last_stamp = 0;
     unexpected_seen = 0;
@@ -1211,8 +1247,8 @@ module tb_tl_req;
       wait_drained(50000);
       $display("MEASURE %s posted_128B_slots_per_cycle %0.2f", test_name,
                real'(p_slots) / real'(p_last_at - p_first_at + 1));
-      if (real'(p_slots) / real'(p_last_at - p_first_at + 1) < 2.9)
-        fail("posted write stream below 3 slots a cycle");
+      if (real'(p_slots) / real'(p_last_at - p_first_at + 1) < 4.0)
+        fail("posted write stream below 4 slots a cycle");
     end else if (latency_mode != 0) begin
       measure_latency();
       wait_drained(20000);
