@@ -121,6 +121,11 @@ module pyl_tl_req
   logic                           arr_valid;
   logic                           arr_ready;
   arrive_t                        arr;
+  logic                           new_valid;
+  logic                           new_cpl;
+  arrive_t                        new_entry;
+  logic                           new_take;
+  slot_t                          lead           [BEAT_SLOTS];
 
   logic       [   CBUF_BANKS-1:0] cbuf_wr_en;
   logic       [   CBUF_ROW_W-1:0] cbuf_wr_row    [CBUF_BANKS];
@@ -277,6 +282,10 @@ module pyl_tl_req
       .arr_valid_o     (arr_valid),
       .arr_ready_i     (arr_ready),
       .arr_o           (arr),
+      .new_valid_o     (new_valid),
+      .new_cpl_o       (new_cpl),
+      .new_o           (new_entry),
+      .new_take_i      (new_take),
       .local_wr_valid_i(np_local_valid || wr_local_valid),
       .local_wr_ready_o(np_local_ready),
       .local_wr_i      (np_local_valid ? np_local : wr_local),
@@ -315,6 +324,7 @@ module pyl_tl_req
       .up_resp_o    (up_resp),
       .late_last_o  (late_last),
       .late_tag_o   (late_tag),
+      .lead_o       (lead),
       .wr_en_o      (cbuf_wr_en),
       .wr_row_o     (cbuf_wr_row),
       .wr_data_o    (cbuf_wr_data),
@@ -341,6 +351,14 @@ module pyl_tl_req
       .arr_valid_i   (arr_valid),
       .arr_ready_o   (arr_ready),
       .arr_i         (arr),
+      .new_valid_i   (new_valid),
+      .new_cpl_i     (new_cpl),
+      .new_i         (new_entry),
+      .new_take_o    (new_take),
+      .up_nbeats_i   (up_nbeats),
+      .up_stamp_i    (up_stamp),
+      .up_resp_i     (up_resp),
+      .lead_i        (lead),
       .rs_tag_o      (rs_tag),
       .rs_info_i     (rs_info),
       .rs_received_i (rs_received),

@@ -35,6 +35,7 @@ module pyl_tl_req_cpl
     output logic [2*CHUNK_SLOTS-1:0] up_resp_o,
     output logic                     late_last_o,
     output tag_t                     late_tag_o,
+    output slot_t                    lead_o      [BEAT_SLOTS],
 
     // Completion buffer writes
     output logic  [CBUF_BANKS-1:0] wr_en_o,
@@ -242,6 +243,23 @@ module pyl_tl_req_cpl
   assign up_resp_o   = ctx_resp_d;
   assign late_last_o = finish && !in_q.abort && ctx_take_d == TAKE_LATE && ctx_last_d;
   assign late_tag_o  = ctx_tag_d;
+
+  // First data slots of the message, for a first beat served without the buffer
+  slot_t lead_q[BEAT_SLOTS];
+
+  always_ff @(posedge clk_i) begin
+    if (sop_here) begin
+      for (int s = 0; s < BEAT_SLOTS; s++) begin
+        lead_q[s] <= in_q.slots[s];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < BEAT_SLOTS; s++) begin
+      lead_o[s] = in_q.sop ? in_q.slots[s] : lead_q[s];
+    end
+  end
 
   assign ik_active_o = (in_valid_q && in_q.sop) || ctx_active_q;
   assign ik_tag_o    = ctx_tag_d;

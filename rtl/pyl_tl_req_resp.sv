@@ -9,10 +9,20 @@ module pyl_tl_req_resp
     input logic clk_i,
     input logic rst_ni,
 
-    // Arrival order
+    // Arrival order, and the entry being added to it
     input  logic    arr_valid_i,
     output logic    arr_ready_o,
     input  arrive_t arr_i,
+    input  logic    new_valid_i,
+    input  logic    new_cpl_i,
+    input  arrive_t new_i,
+    output logic    new_take_o,
+
+    // Completion chunk being taken
+    input logic [              4:0] up_nbeats_i,
+    input logic [      STAMP_W-1:0] up_stamp_i,
+    input logic [2*CHUNK_SLOTS-1:0] up_resp_i,
+    input slot_t                    lead_i     [BEAT_SLOTS],
 
     // Tag queries and releases
     output tag_t                     rs_tag_o,
@@ -77,6 +87,26 @@ module pyl_tl_req_resp
   arrive_t cur_d, cur_q;
   logic [7:0] beat_d, beat_q;
 
+  // A new entry skips the empty arrival queue. A completion that arrives
+  // while nothing waits is served in its arrival cycle, with its first beat
+  // taken from the intake instead of the completion buffer.
+  logic                     direct;
+  logic                     fast;
+  logic                     serve_valid;
+  arrive_t                  serve;
+  logic    [           7:0] serve_beat;
+  logic    [           4:0] received;
+  logic    [   STAMP_W-1:0] stamp;
+  logic    [          31:0] resp_bits;
+
+  assign fast        = new_valid_i && new_cpl_i && !arr_valid_i && !cur_valid_q;
+  assign serve_valid = cur_valid_q || fast;
+  assign serve       = cur_valid_q ? cur_q : new_i;
+  assign serve_beat  = cur_valid_q ? beat_q : '0;
+  assign received    = fast ? up_nbeats_i : rs_received_i;
+  assign stamp       = fast ? up_stamp_i : rs_stamp_i;
+  assign resp_bits   = fast ? 32'(up_resp_i) : rs_resp_i;
+
   logic       is_read;
   logic [3:0] txn_beat;
   logic       avail;
@@ -88,14 +118,15 @@ module pyl_tl_req_resp
   logic       finish;
   logic [1:0] beat_resp;
   logic       pipe_ok;
+  logic       fast_ok;
   logic       npb_room;
   logic       b_push;
   logic [1:0] acc_d, acc_q;
   logic [1:0] b_push_resp;
 
-  assign rs_tag_o = cur_q.tag;
-  assign is_read  = !cur_q.is_write;
-  assign txn_beat = beat_q[3:0];
+  assign rs_tag_o = serve.tag;
+  assign is_read  = !serve.is_write;
+  assign txn_beat = serve_beat[3:0];
 
   always_comb begin
     avail     = 1'b0;
@@ -104,26 +135,29 @@ module pyl_tl_req_resp
     fill_beat = 1'b0;
     last_beat = 1'b0;
     beat_resp = RESP_SLVERR;
-    if (cur_q.is_local) begin
+    if (serve.is_local) begin
       fill_beat = 1'b1;
-      last_beat = cur_q.is_write || beat_q == cur_q.local_answer.beats_m1;
+      last_beat = serve.is_write || serve_beat == serve.local_answer.beats_m1;
     end else begin
-      avail     = 5'(txn_beat) < rs_received_i;
-      wait_ok   = rs_info_i.relaxed || stamp_ok(p_done_i, rs_stamp_i);
+      avail     = 5'(txn_beat) < received;
+      wait_ok   = rs_info_i.relaxed || stamp_ok(p_done_i, stamp);
       data_beat = avail && wait_ok;
       fill_beat = !avail && rs_answered_i;
       last_beat = rs_info_i.is_write || txn_beat == rs_info_i.axlen;
       if (data_beat) begin
-        beat_resp = rs_resp_i[{txn_beat, 1'b0}+:2];
+        beat_resp = resp_bits[{txn_beat, 1'b0}+:2];
       end
     end
   end
 
-  // Writes feed the B queue, reads the R pipeline
-  assign issue = cur_valid_q && (data_beat || fill_beat) && (is_read ? pipe_ok : npb_room);
+  // Writes feed the B queue, reads the R pipeline or, served fast, R itself
+  assign issue = serve_valid && (data_beat || fill_beat)
+               && (is_read ? (fast ? fast_ok : pipe_ok) : npb_room);
   assign finish = issue && last_beat;
 
   assign arr_ready_o = !cur_valid_q || finish;
+  assign direct      = new_valid_i && !arr_valid_i && arr_ready_o;
+  assign new_take_o  = direct;
 
   always_comb begin
     cur_valid_d = cur_valid_q;
@@ -139,6 +173,10 @@ module pyl_tl_req_resp
       cur_valid_d = 1'b1;
       cur_d       = arr_i;
       beat_d      = '0;
+    end else if (direct) begin
+      cur_valid_d = !(fast && finish);
+      cur_d       = new_i;
+      beat_d      = (fast && issue) ? 8'd1 : 8'd0;
     end
   end
 
@@ -154,9 +192,9 @@ module pyl_tl_req_resp
     end
   end
 
-  assign rs_done_o      = finish && !cur_q.is_local;
-  assign rs_done_tag_o  = cur_q.tag;
-  assign res_done_o     = finish && !cur_q.is_local && is_read;
+  assign rs_done_o      = finish && !serve.is_local;
+  assign rs_done_tag_o  = serve.tag;
+  assign res_done_o     = finish && !serve.is_local && is_read;
   assign res_done_idx_o = rs_res_i;
 
   // ===========================================================================
@@ -168,7 +206,7 @@ module pyl_tl_req_resp
 
   always_comb begin
     for (int b = 0; b < CBUF_BANKS; b++) begin
-      rd_en_o[b]  = issue && is_read && data_beat;
+      rd_en_o[b]  = issue && is_read && data_beat && !fast;
       rd_row_o[b] = CBUF_ROW_W'((slot_addr + cbuf_addr_t'((b - int'(slot_addr[1:0])) & 3)) >> 2);
     end
   end
@@ -183,18 +221,23 @@ module pyl_tl_req_resp
   axi_r_t  r_q;
   logic    out_free;
   logic    pipe_move;
+  logic    fast_move;
+  r_pipe_t out_src;
 
   assign out_free  = !r_valid_q || r_ready_i;
   assign pipe_move = pipe_valid_q && out_free;
   assign pipe_ok   = !pipe_valid_q || pipe_move;
+  assign fast_ok   = !pipe_valid_q && out_free;
+  assign fast_move = fast && issue && is_read;
+  assign out_src   = fast_move ? pipe_d : pipe_q;
 
   always_comb begin
     pipe_d          = '0;
     pipe_d.resp     = (beat_resp == RESP_EXOKAY) ? RESP_OKAY : beat_resp;
     pipe_d.has_data = data_beat;
-    pipe_d.rotate   = slot_addr[1:0];
-    if (cur_q.is_local) begin
-      pipe_d.id   = cur_q.local_answer.id;
+    pipe_d.rotate   = fast ? 2'd0 : slot_addr[1:0];
+    if (serve.is_local) begin
+      pipe_d.id   = serve.local_answer.id;
       pipe_d.last = last_beat;
     end else begin
       pipe_d.id   = rs_info_i.id;
@@ -204,22 +247,24 @@ module pyl_tl_req_resp
     end
   end
 
-  // Container placed on the lanes of its beat
+  // Container placed on the lanes of its beat. A beat served fast starts at
+  // the first lead slot, so its rotation is 0.
   logic [DATA_W-1:0] container;
   logic [DATA_W-1:0] placed;
   logic [STRB_W-1:0] byte_mask;
 
   always_comb begin
     for (int s = 0; s < BEAT_SLOTS; s++) begin
-      container[s*SLOT_W+:SLOT_W] = rd_data_i[(s+int'(pipe_q.rotate))%CBUF_BANKS];
+      container[s*SLOT_W+:SLOT_W] = fast_move ? lead_i[s]
+                                              : rd_data_i[(s+int'(out_src.rotate))%CBUF_BANKS];
     end
-    byte_mask = (pipe_q.size >= 3'd6) ? '1 : STRB_W'((65'd1 << (7'd1 << pipe_q.size)) - 65'd1);
+    byte_mask = (out_src.size >= 3'd6) ? '1 : STRB_W'((65'd1 << (7'd1 << out_src.size)) - 65'd1);
     for (int b = 0; b < STRB_W; b++) begin
       if (!byte_mask[b]) begin
         container[b*8+:8] = 8'h00;
       end
     end
-    placed = pipe_q.has_data ? (container << {pipe_q.lane, 3'b000}) : '0;
+    placed = out_src.has_data ? (container << {out_src.lane, 3'b000}) : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -228,20 +273,20 @@ module pyl_tl_req_resp
       r_valid_q    <= 1'b0;
     end else begin
       if (pipe_ok) begin
-        pipe_valid_q <= issue && is_read;
+        pipe_valid_q <= issue && is_read && !fast;
       end
       if (out_free) begin
-        r_valid_q <= pipe_valid_q;
+        r_valid_q <= pipe_valid_q || fast_move;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pipe_ok && issue && is_read) begin
+    if (pipe_ok && issue && is_read && !fast) begin
       pipe_q <= pipe_d;
     end
-    if (pipe_move) begin
-      r_q <= '{id: pipe_q.id, data: placed, resp: pipe_q.resp, last: pipe_q.last};
+    if (pipe_move || fast_move) begin
+      r_q <= '{id: out_src.id, data: placed, resp: out_src.resp, last: out_src.last};
     end
   end
 
@@ -259,8 +304,10 @@ module pyl_tl_req_resp
   logic           npb_ready;
   logic           burst_end;
   logic     [1:0] npb_count;
+  b_entry_t       b_new;
+  logic           b_direct;
 
-  assign burst_end   = cur_q.is_local || rs_info_i.burst_last;
+  assign burst_end   = serve.is_local || rs_info_i.burst_last;
   assign b_push      = issue && !is_read && burst_end;
   assign b_push_resp = worse(acc_q, beat_resp);
   assign npb_room    = npb_ready;
@@ -280,21 +327,21 @@ module pyl_tl_req_resp
     end
   end
 
+  assign b_new = '{
+          from_np: 1'b1,
+          id: serve.is_local ? serve.local_answer.id : rs_info_i.id,
+          resp: b_push_resp
+      };
+
   pyl_tl_req_fifo #(
       .data_t(b_entry_t),
       .DEPTH (2)
   ) u_npb_fifo (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(b_push),
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(b_push && !b_direct),
       .ready_o(npb_ready),
-      .data_i(
-      '{
-          from_np: 1'b1,
-          id: cur_q.is_local ? cur_q.local_answer.id : rs_info_i.id,
-          resp: b_push_resp
-      }
-      ),
+      .data_i (b_new),
       .valid_o(npb_valid),
       .ready_i(npb_pop),
       .data_o(npb_head),
@@ -308,17 +355,25 @@ module pyl_tl_req_resp
   b_entry_t b_q;
   logic     b_free;
 
+  // An answer skips the empty non-posted queue
   assign b_free     = !b_valid_q || b_ready_i;
   assign pb_ready_o = b_free;
   assign npb_pop    = b_free && !pb_valid_i && npb_valid;
+  assign b_direct   = b_free && !pb_valid_i && !npb_valid && b_push;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
       b_q       <= '0;
     end else if (b_free) begin
-      b_valid_q <= pb_valid_i || npb_valid;
-      b_q       <= pb_valid_i ? pb_i : npb_head;
+      b_valid_q <= pb_valid_i || npb_valid || b_push;
+      if (pb_valid_i) begin
+        b_q <= pb_i;
+      end else if (npb_valid) begin
+        b_q <= npb_head;
+      end else begin
+        b_q <= b_new;
+      end
     end
   end
 
@@ -358,11 +413,15 @@ module pyl_tl_req_resp
   `PYL_ASSERT_HANDSHAKE(a_b, b_valid_o, b_ready_i, b_o)
   `PYL_ASSERT(a_npb_bound, npb_count <= 2'd2)
   `PYL_ASSERT(a_npb_room, b_push |-> npb_ready)
+  `PYL_ASSERT(a_fast_first_beat, fast |-> !rs_answered_i)
+  `PYL_ASSERT(a_fast_alone, fast_move |-> !pipe_valid_q)
   `PYL_ASSERT(
       a_local_read_bound,
       (cur_valid_q && cur_q.is_local && !cur_q.is_write) |-> beat_q <= cur_q.local_answer.beats_m1)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {r_valid_o, b_valid_o, arr_ready_o, busy_o})
   `PYL_COVER(c_stamp_wait, cur_valid_q && !cur_q.is_local && avail && !wait_ok)
-  `PYL_COVER(c_fill, issue && fill_beat && !cur_q.is_local)
+  `PYL_COVER(c_fill, issue && fill_beat && !serve.is_local)
+  `PYL_COVER(c_fast_r, fast_move)
+  `PYL_COVER(c_direct_b, b_direct)
 
 endmodule

@@ -58,10 +58,14 @@ module pyl_tl_req_tags
     input  logic                     res_done_i,
     input  res_t                     res_done_idx_i,
 
-    // Arrival order
+    // Arrival order, and the entry being added to it
     output logic    arr_valid_o,
     input  logic    arr_ready_i,
     output arrive_t arr_o,
+    output logic    new_valid_o,
+    output logic    new_cpl_o,
+    output arrive_t new_o,
+    input  logic    new_take_i,
 
     // Local answers
     input  logic   local_wr_valid_i,
@@ -324,13 +328,18 @@ module pyl_tl_req_tags
     end
   end
 
+  // The response path takes the entry itself while the queue is empty
+  assign new_valid_o = arr_push;
+  assign new_cpl_o   = first_chunk;
+  assign new_o       = arr_entry;
+
   pyl_tl_req_fifo #(
       .data_t(arrive_t),
       .DEPTH (ARRIVE_DEPTH)
   ) u_arrive_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(arr_push),
+      .valid_i(arr_push && !new_take_i),
       .ready_o(arr_fifo_ready),
       .data_i (arr_entry),
       .valid_o(arr_valid_o),
@@ -486,7 +495,8 @@ module pyl_tl_req_tags
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `PYL_ASSERT(a_arrive_room, arr_push |-> arr_fifo_ready)
+  `PYL_ASSERT(a_arrive_room, (arr_push && !new_take_i) |-> arr_fifo_ready)
+  `PYL_ASSERT(a_take_offered, new_take_i |-> arr_push)
   `PYL_ASSERT(a_alloc_free, alloc_valid_i |-> tag_avail_o)
   `PYL_ASSERT(a_alloc_room, (alloc_valid_i && alloc_read_i) |-> room_ok_o)
   `PYL_ASSERT(a_append_out, append_valid_i |-> state_q[append_tag_i] == TAG_OUT)
