@@ -24,18 +24,18 @@ module pyl_tl_req_cpl
     input  cbuf_addr_t       lk_base_i,
 
     // Tag updates
-    output logic                     ik_active_o,
-    output tag_t                     ik_tag_o,
-    output logic                     up_valid_o,
-    output tag_t                     up_tag_o,
-    output logic [              3:0] up_beat_o,
-    output logic [              4:0] up_nbeats_o,
-    output logic                     up_last_o,
-    output logic [      STAMP_W-1:0] up_stamp_o,
-    output logic [2*CHUNK_SLOTS-1:0] up_resp_o,
-    output logic                     late_last_o,
-    output tag_t                     late_tag_o,
-    output slot_t                    lead_o      [BEAT_SLOTS],
+    output logic                      ik_active_o,
+    output tag_t                      ik_tag_o,
+    output logic                      up_valid_o,
+    output tag_t                      up_tag_o,
+    output logic  [              3:0] up_beat_o,
+    output logic  [              4:0] up_nbeats_o,
+    output logic                      up_last_o,
+    output logic  [      STAMP_W-1:0] up_stamp_o,
+    output logic  [2*CHUNK_SLOTS-1:0] up_resp_o,
+    output logic                      late_last_o,
+    output tag_t                      late_tag_o,
+    output slot_t                     lead_o     [BEAT_SLOTS],
 
     // Completion buffer writes
     output logic  [CBUF_BANKS-1:0] wr_en_o,
@@ -286,7 +286,8 @@ module pyl_tl_req_cpl
   // Assertions
   // ===========================================================================
   `PYL_ASSERT(a_ready_high, cpl_valid_i |-> cpl_ready_o)
-  `PYL_ASSERT(a_count, in_valid_q |-> (in_q.sop || in_q.count != '0) && 32'(in_q.count) <= BEAT_SLOTS)
+  `PYL_ASSERT(a_count,
+              in_valid_q |-> (in_q.sop || in_q.count != '0) && 32'(in_q.count) <= BEAT_SLOTS)
   `PYL_ASSERT(a_sop_starts, (in_valid_q && !in_q.sop) |-> ctx_active_q)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {cpl_ready_o, up_valid_o, late_last_o, unexpected_o})
   `PYL_COVER(c_late, late_last_o)

@@ -19,10 +19,10 @@ module pyl_tl_req_resp
     output logic    new_take_o,
 
     // Completion chunk being taken
-    input logic [              4:0] up_nbeats_i,
-    input logic [      STAMP_W-1:0] up_stamp_i,
-    input logic [2*CHUNK_SLOTS-1:0] up_resp_i,
-    input slot_t                    lead_i     [BEAT_SLOTS],
+    input logic  [              4:0] up_nbeats_i,
+    input logic  [      STAMP_W-1:0] up_stamp_i,
+    input logic  [2*CHUNK_SLOTS-1:0] up_resp_i,
+    input slot_t                     lead_i     [BEAT_SLOTS],
 
     // Tag queries and releases
     output tag_t                     rs_tag_o,
@@ -90,14 +90,14 @@ module pyl_tl_req_resp
   // A new entry skips the empty arrival queue. A completion that arrives
   // while nothing waits is served in its arrival cycle, with its first beat
   // taken from the intake instead of the completion buffer.
-  logic                     direct;
-  logic                     fast;
-  logic                     serve_valid;
-  arrive_t                  serve;
-  logic    [           7:0] serve_beat;
-  logic    [           4:0] received;
-  logic    [   STAMP_W-1:0] stamp;
-  logic    [          31:0] resp_bits;
+  logic                  direct;
+  logic                  fast;
+  logic                  serve_valid;
+  arrive_t               serve;
+  logic    [        7:0] serve_beat;
+  logic    [        4:0] received;
+  logic    [STAMP_W-1:0] stamp;
+  logic    [       31:0] resp_bits;
 
   assign fast        = new_valid_i && new_cpl_i && !arr_valid_i && !cur_valid_q;
   assign serve_valid = cur_valid_q || fast;
@@ -156,8 +156,8 @@ module pyl_tl_req_resp
   assign finish = issue && last_beat;
 
   assign arr_ready_o = !cur_valid_q || finish;
-  assign direct      = new_valid_i && !arr_valid_i && arr_ready_o;
-  assign new_take_o  = direct;
+  assign direct = new_valid_i && !arr_valid_i && arr_ready_o;
+  assign new_take_o = direct;
 
   always_comb begin
     cur_valid_d = cur_valid_q;
@@ -344,7 +344,7 @@ module pyl_tl_req_resp
       .data_i (b_new),
       .valid_o(npb_valid),
       .ready_i(npb_pop),
-      .data_o(npb_head),
+      .data_o (npb_head),
       .count_o(npb_count)
   );
 

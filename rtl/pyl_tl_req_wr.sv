@@ -50,7 +50,6 @@ module pyl_tl_req_wr
 
   localparam int unsigned AW_DEPTH = 4;
   localparam int unsigned W_DEPTH = 4;
-  localparam int unsigned NP_CNT_W = 8;
 
   typedef struct packed {
     axi_ax_t ax;
@@ -61,86 +60,29 @@ module pyl_tl_req_wr
   // ===========================================================================
   // Non-posted bursts per ID
   // ===========================================================================
-  logic aw_take;
-  logic table_ready_d, table_ready_q;
-  logic [NP_IDS-1:0] id_valid_d, id_valid_q;
-  logic      [ID_MAX_W-1:0] id_value_d    [NP_IDS];
-  logic      [ID_MAX_W-1:0] id_value_q    [NP_IDS];
-  logic      [NP_CNT_W-1:0] id_count_d    [NP_IDS];
-  logic      [NP_CNT_W-1:0] id_count_q    [NP_IDS];
-  logic      [  NP_IDS-1:0] aw_match;
-  logic      [  NP_IDS-1:0] b_match;
-  logic                     aw_posted;
-  logic                     aw_fifo_ready;
-  aw_entry_t                aw_entry;
+  logic      aw_take;
+  logic      table_ready;
+  logic      ids_busy;
+  logic      aw_posted;
+  logic      aw_fifo_ready;
+  aw_entry_t aw_entry;
 
-  assign aw_ready_o = aw_fifo_ready && table_ready_q;
+  assign aw_ready_o = aw_fifo_ready && table_ready;
   assign aw_take    = aw_valid_i && aw_ready_o;
 
-  always_comb begin
-    for (int e = 0; e < NP_IDS; e++) begin
-      aw_match[e] = id_valid_q[e] && id_value_q[e] == aw_i.id;
-      b_match[e]  = id_valid_q[e] && id_value_q[e] == npb_id_i;
-    end
-  end
-
-  assign aw_posted = aw_i.cache[0] && !(|aw_match) && session_up_i;
-
-  always_comb begin
-    logic placed;
-    logic [NP_IDS-1:0] free_after;
-    id_valid_d = id_valid_q;
-    id_value_d = id_value_q;
-    id_count_d = id_count_q;
-    placed     = 1'b0;
-
-    // Answer returned
-    for (int e = 0; e < NP_IDS; e++) begin
-      if (npb_done_i && b_match[e]) begin
-        id_count_d[e] = id_count_q[e] - NP_CNT_W'(1);
-      end
-    end
-
-    // Burst counted as non-posted
-    if (aw_take && !aw_posted) begin
-      for (int e = 0; e < NP_IDS; e++) begin
-        if (aw_match[e]) begin
-          id_count_d[e] = id_count_d[e] + NP_CNT_W'(1);
-          placed        = 1'b1;
-        end
-      end
-      for (int e = 0; e < NP_IDS; e++) begin
-        if (!placed && !id_valid_q[e]) begin
-          id_value_d[e] = aw_i.id;
-          id_count_d[e] = NP_CNT_W'(1);
-          placed        = 1'b1;
-        end
-      end
-    end
-
-    for (int e = 0; e < NP_IDS; e++) begin
-      id_valid_d[e] = id_count_d[e] != '0;
-    end
-
-    free_after    = ~id_valid_d;
-    table_ready_d = |free_after;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_ready_q <= 1'b0;
-      id_valid_q    <= '0;
-      for (int e = 0; e < NP_IDS; e++) begin
-        id_value_q[e] <= '0;
-        id_count_q[e] <= '0;
-      end
-    end else begin
-      table_ready_q <= table_ready_d;
-      id_valid_q    <= id_valid_d;
-      id_value_q    <= id_value_d;
-      id_count_q    <= id_count_d;
-    end
-  end
+  pyl_tl_req_wr_ids u_ids (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .session_up_i   (session_up_i),
+      .aw_take_i      (aw_take),
+      .aw_id_i        (aw_i.id),
+      .aw_bufferable_i(aw_i.cache[0]),
+      .aw_posted_o    (aw_posted),
+      .ready_o        (table_ready),
+      .npb_done_i     (npb_done_i),
+      .npb_id_i       (npb_id_i),
+      .busy_o         (ids_busy)
+  );
 
   // ===========================================================================
   // AW and W queues
@@ -162,7 +104,7 @@ module pyl_tl_req_wr
   ) u_aw_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(aw_valid_i && table_ready_q),
+      .valid_i(aw_valid_i && table_ready),
       .ready_o(aw_fifo_ready),
       .data_i (aw_entry),
       .valid_o(aw_head_valid),
@@ -458,7 +400,7 @@ module pyl_tl_req_wr
   logic     [3:0] body_slots;
   logic           first_msg;
   slot_t          strb_slot;
-  slot_t          body_slot   [BODY_SLOTS];
+  slot_t          body_slot  [BODY_SLOTS];
 
   assign first_msg  = cur_chunk_first == '0;
   assign data_slots = 4'((4'(cur_chunk_beat) + 4'd1) * 4'(spb));
@@ -627,7 +569,7 @@ module pyl_tl_req_wr
   );
 
   assign busy_o = aw_head_valid || w_head_valid || active_q || em_valid_q || pb_count != '0
-                  || (|id_valid_q);
+                  || ids_busy;
 
   // ===========================================================================
   // Assertions
@@ -637,7 +579,6 @@ module pyl_tl_req_wr
   `PYL_ASSERT(a_wlast, beat_here |-> w_head.last == burst_end)
   `PYL_ASSERT(a_queue_bound, aw_count <= 3'(AW_DEPTH) && w_count <= 3'(W_DEPTH))
   `PYL_ASSERT(a_pb_room, pb_push |-> pb_fifo_ready)
-  `PYL_ASSERT(a_npb_known_id, npb_done_i |-> |b_match)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {aw_ready_o, w_ready_o, p_valid_o, np_valid_o, busy_o})
   `PYL_COVER(c_strobe_slot, em_load && need_strb)
   `PYL_COVER(c_split, w_pop && txn_end && !burst_end)

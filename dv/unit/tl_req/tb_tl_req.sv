@@ -966,7 +966,7 @@ module tb_tl_req;
   endfunction
 
   // Answers taken at an edge count as outstanding for an AW at the same edge
-  int     np_closed [$];
+  int     np_closed  [$];
   longint r_valid_at;
   longint b_valid_at;
 
