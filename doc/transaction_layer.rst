@@ -471,9 +471,11 @@ not in section 4.2, when ``LEN`` is not 0 for ``NP_RD``, ``CPL_WR``, ``INIT``
 or ``CREDIT``, when ``LEN`` is 0 for a write or ``CPL_RD`` message, when a
 request has ``SIZE`` above 6 or ``BURST`` 3, and when a ``P_DATA`` or
 ``NP_DATA`` message does not continue the write in progress of its class (no
-write in progress, another tag, or a ``BEAT`` that is not the next one). A
-``P_WR`` or ``NP_WR`` that arrives while a write of its class is incomplete
-ends that write, which is dropped and counted as ``MALFORMED`` too. A
+write in progress, another tag, or a ``BEAT`` that is not the next one), and
+when a start mark arrives before the message in progress has all its slots. A
+``P_WR``, ``NP_WR`` or ``NP_RD`` that arrives while a write of its class is
+incomplete ends that write, which is dropped and counted as ``MALFORMED`` too.
+Slots with no start mark outside a message are ignored without a count. A
 completion whose fields do not match its outstanding request is dropped and
 counted as ``UNEXPECTED`` (section 9).
 
@@ -603,9 +605,12 @@ blocks its own completion. Every non-posted write transaction also reserves a
 tag before it is sent.
 
 Because room is reserved before a read is sent, the receive path always has
-room for a completion, and ``rx_axis_tready_o`` is low only while the parser
-takes more than one message start in a cycle, never for lack of space when the
-peer respects the credits.
+room for a completion, and ``rx_axis_tready_o`` never drops for lack of space
+when the peer respects the credits. It is low only while the parser takes a
+further message start of the same beat (one cycle for each start after the
+first), and in the cycle after a beat that gave the requester more than one
+completion beat at once. A stream of 9-slot completions at four slots a cycle
+never needs the second case.
 
 7 Units and timing
 ==================
@@ -746,8 +751,12 @@ so the two ends never stay in sessions that disagree.
 An end whose ``CTRL.ENABLE`` is cleared ends its session alone. The peer learns
 of it only from the init that follows when ``CTRL.ENABLE`` is set again, and
 its non-posted requests meanwhile get no completion until its completion timer
-answers them. An end keeps an init that it receives while disabled, so that
-the peer, which is already waiting, is answered.
+answers them. ``INIT_RECEIVED`` survives both edges of ``CTRL.ENABLE``,
+because a peer whose init arrived before or during the disabled time waits for
+an answer and will not send it again. An end re-enabled while the peer is
+still in the old session therefore answers with ``REPLY`` 1, the peer ends
+that session on it (section 8.1 table), and one more handshake brings both
+ends up.
 
 8.2 Session end
 ---------------

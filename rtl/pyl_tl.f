@@ -7,6 +7,7 @@ rtl/pyl_ram_1r1w.sv
 rtl/pyl_skid.sv
 rtl/pyl_tl_req_fifo.sv
 rtl/pyl_tl_req_cbuf.sv
+rtl/pyl_tl_req_wr_ids.sv
 rtl/pyl_tl_req_wr.sv
 rtl/pyl_tl_req_rd.sv
 rtl/pyl_tl_req_np.sv
