@@ -1192,7 +1192,7 @@ data.
    * - ``pyl_tl_rx``
      - ``pyl_tl_req``
      - ``cpl_*``: completions with their stamp. The requester keeps its ready
-       high out of reset and takes four slots a cycle
+       high out of reset and takes a beat every cycle
    * - ``pyl_tl_rx``
      - ``pyl_tl_cpl``
      - ``p_*`` and ``np_*``: messages read out of the receive queues, with
