@@ -18,6 +18,7 @@ original with Yosys instead, and the waiver holds only when that proof passes
 within the time limit."""
 
 import argparse
+import hashlib
 import concurrent.futures as futures
 import pathlib
 import re
@@ -134,7 +135,10 @@ def candidates(path):
 def shuf(items, seed):
     source = ROOT / "build" / "mutants" / f"random.{seed}"
     source.parent.mkdir(parents=True, exist_ok=True)
-    source.write_bytes((str(seed) * 4096).encode())
+    # A source of repeated seed digits gave structured permutations, with every
+    # pick of a unit from one file, so the bytes are a hash chain of the seed
+    source.write_bytes(b"".join(hashlib.sha256(f"{seed}:{block}".encode()).digest()
+                                for block in range(2048)))
     text = "\n".join(str(i) for i in range(len(items)))
     out = subprocess.run(["shuf", f"--random-source={source}"], input=text, text=True,
                          capture_output=True, check=True).stdout.split()
