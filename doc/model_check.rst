@@ -1,5 +1,5 @@
 .. =============================================================================
-.. model_check.rst : Murphi models of the link protocol
+.. model_check.rst : Murphi models of the link and transaction layer
 .. =============================================================================
 
 =====================
@@ -310,3 +310,208 @@ In ``peer/credit_req`` the peer withholds the credit it returns until this end
 has sent 64 flits, then drops its own next control flit, which carries the
 returned credit. The run checks that this end sends ``CREDIT_REQ`` and that
 every flit is then delivered without a retrain.
+
+7 Transaction layer model
+=========================
+
+7.1 Model (model/tl.m)
+----------------------
+
+The transaction-layer protocol is checked in a third Murphi model with both
+ends A and B. Each end has a requester, a transmitter with P, NP and CPL
+queues, a receiver with P and NP receive queues, a completer and a memory of
+two words (DATA and FLAG). One in-order channel of two messages runs each way.
+A link drop takes ``link_up`` low at both ends at once and loses every message
+in flight, and a later rule raises it again.
+
+End A posts DATA then FLAG to the memory of B, writes its own FLAG locally,
+then reads DATA back from B. End B reads the FLAG of A twice on one AXI ID
+without waiting, so both of its tags are in use. Every write stores 1, so a
+word read as 0 is old. The sizes are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Item
+     - Size
+   * - P and NP receive capacity (header credits)
+     - 2 each, one data unit per message
+   * - Transmit queues (P, NP, CPL) and completer write queue
+     - 2 entries each
+   * - Tags, AXI IDs
+     - 2 each
+   * - Reads at the manager port
+     - 1 outstanding per ID
+   * - Running credit counts
+     - modulo 4
+   * - Attempt numbers
+     - modulo 4
+   * - Channel
+     - 2 messages each way
+   * - Events per run
+     - 1, chosen among a link drop, a reset of either end and a completion
+       timeout
+
+The transmitter stamps each NP and CPL entry with the P entries queued ahead of
+it, and the receiver stamps each arriving NP request and completion with the
+posted writes that arrived before it and have no write response yet. Every
+write at the completer uses one write queue, so write responses return in
+issue order and a stamp is counted down by each posted write response. The
+transmitter may send any eligible class, which contains the round robin of the
+design. Credit updates carry running freed counts and are sent at any time
+after an entry was freed. Fields that are idle in a state are undefined.
+
+7.2 Properties
+--------------
+
+The properties checked by the transaction layer model are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Check
+   * - No credit lost or overdrawn
+     - Invariant, while both ends are up and no init is in flight, that for
+       each class the sender's credit plus the entries in the peer's receive
+       queue plus the messages in flight plus the freed count not yet applied
+       equals the capacity. A request that finds its receive queue full and a
+       credit update beyond the capacity are errors.
+   * - Same-ID order
+     - The R responses of one ID reach the subordinate port in request order
+   * - Producer-consumer
+     - A read of DATA by A after its posted writes returns the new word. When B
+       reads the new FLAG of A, the DATA word in the memory of B is new. Both
+       checks are void once a posted write of A failed or was lost.
+   * - Exactly once
+     - A request is issued at most once at a manager port, and a request is
+       answered at most once at the subordinate port
+   * - No late completion taken for a newer request
+     - A completion that finds its tag outstanding must carry that request
+   * - No deadlock
+     - Deadlock check (stuck) with a self-loop only in the quiescent state, in
+       which both ends are up, every request is answered and every queue,
+       channel and tag is empty
+
+7.3 Size and results
+--------------------
+
+The model is run by ``make model-tl`` with the flags of section 3. The figures
+below were measured on the 8-thread build host while other builds loaded it.
+Compiling the verifier takes about three minutes of this.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Model
+     - States
+     - Check time
+     - Result
+   * - tl, sizes of section 7.1
+     - 5,997,680
+     - 120 s
+     - No error
+
+7.4 What the model leaves out
+-----------------------------
+
+- Progress as a liveness property. At the size above, rumur's liveness pass
+  over about 6 million states did not finish within the 300 s limit, so
+  progress rests on the deadlock check alone, which does not exclude a
+  livelock.
+- Two events in one run. With a drop and a reset in one run the model passed
+  15 million states without an error and was stopped at the limit.
+- A read of FLAG by A before its read of DATA. A reads DATA only, which checks
+  that a read sees every earlier posted write of its requester.
+- Non-posted writes, the relaxed bit, writes of more than one chunk, data
+  credits, and the rules that decide when a credit update is sent (a quarter
+  of a class, or a bound of cycles). Writes and reads meet on one write queue
+  and one read table at the completer, which is where ordering is decided.
+- Wrap of the attempt number. With one event per run it never wraps.
+- Time. The completion timer fires at any time, once per run.
+
+7.5 Decisions of the model
+--------------------------
+
+The decisions below were taken where the protocol left a choice open.
+
+1. A reset of one end clears its transmit and receive queues, so posted writes
+   held there are lost, and answers every outstanding non-posted request of
+   its requester with ``SLVERR``, as a fabric reset with it would see it.
+   Transactions already issued at its manager port complete in the fabric and
+   their responses are discarded.
+2. At a session end, a completion that has arrived and still waits for the
+   completion wait is answered with ``SLVERR`` like any other outstanding
+   request.
+3. A receive queue entry frees its credit when it is issued at the manager
+   port.
+4. Completions are returned to the subordinate port in arrival order within an
+   ID.
+5. A posted write that is lost in the channel, or dropped at a receiver
+   outside a session, voids the producer-consumer checks for the rest of the
+   run. The rule that posted writes stay queued across a session end lets a
+   later write (FLAG) arrive in the next session after an earlier write (DATA)
+   was lost in the channel, so loss of a posted write also breaks the ordering
+   of the writes after it. Software must treat the lost posted write counter
+   as a data loss.
+
+7.6 Rules the model requires
+----------------------------
+
+The rules below were needed for the model to pass, and each replaces or adds
+to a session or timer rule of the transaction-layer plan.
+
+1. The completion timer of a request is answered only after every older
+   request of its ID has been answered. A younger request whose timer expires
+   first holds its ``SLVERR``.
+2. Every init without the reply bit is answered with an init with the reply
+   bit, even by an end that has already sent its own init in this attempt.
+   An end goes up when it sends such a reply, or when it receives a reply to
+   its current attempt.
+3. Every message carries the sender's attempt number, and every message but an
+   init without the reply bit also carries the peer attempt that the sender has
+   paired with. An attempt number grows with each attempt (reset, link rise,
+   session end). A reply init whose peer attempt is not the receiver's current
+   one is ignored. A credit update, request or completion whose pair of
+   attempts is not the receiver's current pair is dropped.
+4. A reply init received while up from the peer attempt already paired with
+   is ignored, because both ends may start at once and answer each other. A
+   reply init to the current attempt from another peer attempt ends the
+   session and starts a new attempt with ``peer_seen`` clear.
+
+7.7 Counterexamples and directed tests
+--------------------------------------
+
+Each counterexample the model found is listed below as a directed test for the
+transaction-layer bench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - Timer order within an ID
+     - Session up. B issues two reads on one ARID to a slow target of A. The
+       completion timer of the second read expires before that of the first
+     - The ``SLVERR`` of the second read is returned only after the response
+       of the first. Without rule 1 it is returned first.
+   * - Reply to an init sent before a reset
+     - Both ends leave reset. A sends init, is reset before the answer arrives,
+       and sends init again. B answers the first init, goes up and sends a
+       read to A
+     - A ignores the answer to its first init and drops the read of B. B sees
+       the second init of A, restarts and answers it, both come up, and no
+       credit update or completion of the first pairing is taken after that.
+       Without rule 3, A goes up on the old answer, and its credit update
+       reaches B after B restarted, which overdraws the credit of B, and a
+       completion of the read can be taken for a new read on the same tag.
+   * - Reset after receiving the peer init
+     - Link up. A sends init. B receives it, is reset, and sends its own init
+     - A answers the init of B with an init with the reply bit, and both come
+       up. Without rule 2, A goes up on the init of B without answering, and B
+       waits for an init that never comes.

@@ -1,9 +1,9 @@
 # =============================================================================
-# model.mk : Murphi model checks of the link protocol
+# model.mk : Murphi model checks of the link and transaction layers
 # =============================================================================
 
 MODEL_BUILD := $(BUILD)/model
-MODELS      := replay init
+MODELS      := replay init tl
 MODEL_LIMIT := 300
 RUMUR_FLAGS := --deadlock-detection stuck --pack-state off
 
