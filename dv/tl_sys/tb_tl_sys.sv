@@ -64,9 +64,10 @@ module tb_tl_sys;
   localparam longint unsigned PAGE        = 64'h1000;
   localparam longint unsigned FRESH_STEP  = 64'h0010_0000;
 
-  localparam int unsigned KIND_COUNT = 6;
+  localparam int unsigned KIND_COUNT = 8;
   localparam string KINDS[KIND_COUNT] = '{
-    "tput_write", "tput_read", "latency", "mixed", "idle_standby", "peer_reset"
+    "tput_write", "tput_read", "latency", "mixed", "idle_standby", "peer_reset", "cross_order",
+    "np_write_chunks"
   };
 
   // ===========================================================================
@@ -573,6 +574,7 @@ module tb_tl_sys;
       mgr_last_response[e] = u_mgr.last_response;
       mem_last_response[e] = u_mem.last_response;
       tx_last_start[e]     = u_tx_mon.last_start;
+      rx_last_end[e]       = u_rx_mon.last_end;
       for (int k = 0; k < 16; k++) tx_starts[e][k] = u_tx_mon.starts[k];
 
       u_mem.interleave       = model_interleave[e];
@@ -654,6 +656,8 @@ module tb_tl_sys;
   // ===========================================================================
   bit              idle_watch;
   longint unsigned gated_since[2];
+  longint unsigned unit_last_on[2][TL_UNITS];
+  longint unsigned rx_last_end[2];
   longint unsigned link_last_activity[2];
   longint unsigned standby_at[2];
   longint unsigned link_down_at[2];
@@ -666,6 +670,8 @@ module tb_tl_sys;
     recording  = 1'b0;
     for (int e = 0; e < 2; e++) begin
       gated_since[e]        = 0;
+      rx_last_end[e]        = 0;
+      for (int u = 0; u < TL_UNITS; u++) unit_last_on[e][u] = 0;
       link_last_activity[e] = 0;
       standby_at[e]         = 0;
       link_down_at[e]       = 0;
@@ -690,6 +696,7 @@ module tb_tl_sys;
     for (int e = 0; e < 2; e++) begin
       // Start of the current stretch with every unit but the registers gated
       if ((unit_en[e] & TL_UNITS'(GATED_UNITS)) != '0 || !idle_watch) gated_since[e] = cycle + 1;
+      for (int u = 0; u < TL_UNITS; u++) if (unit_en[e][u]) unit_last_on[e][u] = cycle;
 
       if (link_busy[e] || !rst_n[e]) link_last_activity[e] = cycle;
       if (rst_n[e] && phy_eidle_req[e] && !eidle_req_q[e]) standby_at[e] = cycle;
@@ -713,6 +720,10 @@ module tb_tl_sys;
   int unsigned     param_width_change;
   int unsigned     param_standby;
   int unsigned     param_latency;
+  int unsigned     param_long;
+  int unsigned     param_beats;
+  int unsigned     param_posted;
+  int unsigned     param_np_writes;
   string           param_end;
   logic [63:0]     rng;
 
@@ -887,6 +898,7 @@ module tb_tl_sys;
       1: ax.cache = 4'b0010;
       default: ax.cache = 4'b0011 | 4'(random(4) << 2);
     endcase
+    if (write && param_np_writes == 0) ax.cache[0] = 1'b1;
     bytes = 64'd1 << ax.size;
 
     case (random(5))
@@ -901,7 +913,7 @@ module tb_tl_sys;
       default: begin
         ax.burst = BURST_INCR;
         case (random(10))
-          0, 1:    beats = 17 + random(32);
+          0, 1:    beats = param_long != 0 ? 17 + random(32) : 9 + random(8);
           2, 3, 4: beats = 5 + random(12);
           default: beats = 1 + random(4);
         endcase
@@ -952,15 +964,43 @@ module tb_tl_sys;
     traffic_go[e]    = 1'b1;
   endtask
 
+  // State of both ends when traffic does not drain
+  task automatic report_stuck();
+    logic [31:0] value;
+    g_end[0].u_mgr.dump(8);
+    g_end[1].u_mgr.dump(8);
+    void'(far_missing(SIDE_A));
+    void'(far_missing(SIDE_B));
+    for (int k = 0; k < 16; k++) begin
+      if (g_end[0].u_tx_mon.starts[k] + g_end[1].u_rx_mon.starts[k] +
+          g_end[1].u_tx_mon.starts[k] + g_end[0].u_rx_mon.starts[k] != 0) begin
+        $display("INFO type %0h: %0d sent at A, %0d delivered at B, %0d sent at B, %0d delivered at A",
+                 k, g_end[0].u_tx_mon.starts[k], g_end[1].u_rx_mon.starts[k],
+                 g_end[1].u_tx_mon.starts[k], g_end[0].u_rx_mon.starts[k]);
+      end
+    end
+    for (int e = 0; e < 2; e++) begin
+      tl_read(e, TL_STATUS, value);
+      $display("INFO end %s: layer STATUS %08h, memory %0d pending", end_name(e), value,
+               mem_pending[e]);
+      for (int k = 0; k < 19; k++) begin
+        tl_counter(e, k, value);
+        if (value != 0) $display("INFO end %s: layer counter %0d is %0d", end_name(e), k, value);
+      end
+    end
+  endtask
+
   task automatic wait_drained(input longint unsigned limit);
     longint unsigned start;
     start = cycle;
+    // Posted writes are answered before they reach the far port
     while (traffic_busy[0] || traffic_busy[1] || mgr_pending[0] != 0 || mgr_pending[1] != 0 ||
-           mem_pending[0] != 0 || mem_pending[1] != 0) begin
+           mem_pending[0] != 0 || mem_pending[1] != 0 || far_outstanding() != 0) begin
       @(posedge clk);
       if (cycle - start > limit) begin
-        fail($sformatf("traffic not drained after %0d cycles (manager A %0d, B %0d outstanding)",
-                       limit, mgr_pending[0], mgr_pending[1]));
+        fail($sformatf("traffic not drained after %0d cycles (managers %0d and %0d, far ports %0d)",
+                       limit, mgr_pending[0], mgr_pending[1], far_outstanding()));
+        report_stuck();
         return;
       end
     end
@@ -1028,6 +1068,10 @@ module tb_tl_sys;
     if (!$value$plusargs("standby=%d", param_standby)) param_standby = 0;
     if (!$value$plusargs("latency=%d", param_latency)) param_latency = 4;
     if (!$value$plusargs("end=%s", param_end)) param_end = "b";
+    if (!$value$plusargs("long=%d", param_long)) param_long = 1;
+    if (!$value$plusargs("beats=%d", param_beats)) param_beats = 1;
+    if (!$value$plusargs("posted=%d", param_posted)) param_posted = 1;
+    if (!$value$plusargs("np_writes=%d", param_np_writes)) param_np_writes = 1;
 
     rng = 64'h9e3779b97f4a7c15 ^ (seed * 64'hd1b54a32d192ed03);
     if (rng == 0) rng = 64'h1;
@@ -1067,6 +1111,8 @@ module tb_tl_sys;
       "tput_write": test_tput_write();
       "tput_read":  test_tput_read();
       "latency":    test_latency();
+      "cross_order": test_cross_order();
+      "np_write_chunks": test_cross_order();
       default:      mine = 1'b0;
     endcase
     if (mine) test_done = 1'b1;

@@ -82,6 +82,7 @@ module tb_tl_sys_mgr
     int unsigned     beat;
     bit              failed;
     longint unsigned issued;
+    longint unsigned accepted;
   } read_t;
 
   // ===========================================================================
@@ -98,11 +99,18 @@ module tb_tl_sys_mgr
   longint unsigned reads_done;
   longint unsigned error_responses;
   longint unsigned r_beats;
+  longint unsigned aw_stalls;
+  longint unsigned read_time_sum;
+  longint unsigned read_time_max;
+  longint unsigned read_time_count;
+  longint unsigned w_stalls;
+  longint unsigned ar_stalls;
   longint unsigned r_bytes;
   longint unsigned last_response;
   longint unsigned ar_handshake;
   longint unsigned aw_handshake;
   longint unsigned w_last_handshake;
+  longint unsigned w_handshake;
   longint unsigned r_first_valid;
   longint unsigned b_first_valid;
 
@@ -134,11 +142,18 @@ module tb_tl_sys_mgr
     reads_done       = 0;
     error_responses  = 0;
     r_beats          = 0;
+    aw_stalls        = 0;
+    read_time_sum    = 0;
+    read_time_max    = 0;
+    read_time_count  = 0;
+    w_stalls         = 0;
+    ar_stalls        = 0;
     r_bytes          = 0;
     last_response    = 0;
     ar_handshake     = 0;
     aw_handshake     = 0;
     w_last_handshake = 0;
+    w_handshake      = 0;
     r_first_valid    = 0;
     b_first_valid    = 0;
     bvalid_q         = 1'b0;
@@ -305,7 +320,7 @@ module tb_tl_sys_mgr
     end
     far_expect(FAR_SIDE, far_key(ax, 1'b1));
     read_out[ax.id].push_back('{ax: ax, low: low, high: high, beat: 0, failed: 1'b0,
-                               issued: cycle_i});
+                               issued: cycle_i, accepted: 0});
     ar_queue.push_front(ax);
     release_next = 1'b1;
   endfunction
@@ -327,7 +342,7 @@ module tb_tl_sys_mgr
     split_burst(ax, parts);
     foreach (parts[i]) far_expect(FAR_SIDE, far_key(parts[i], 1'b1));
     read_out[ax.id].push_back('{ax: ax, low: low, high: high, beat: 0, failed: 1'b0,
-                               issued: cycle_i});
+                               issued: cycle_i, accepted: 0});
     ar_queue.push_back(ax);
   endtask
 
@@ -344,13 +359,42 @@ module tb_tl_sys_mgr
     end
   endtask
 
+  // Transactions still waiting for their response, for a failure report
+  function automatic void dump(int unsigned limit);
+    int unsigned shown;
+    shown = 0;
+    $display("INFO %s: %0d AW, %0d W beats and %0d AR not yet taken, last AW taken at %0d, last W at %0d, last AR at %0d",
+             NAME, aw_queue.size(), w_queue.size(), ar_queue.size(), aw_handshake, w_handshake,
+             ar_handshake);
+    for (int i = 0; i < IDS; i++) begin
+      foreach (write_out[i][k]) begin
+        if (shown++ < limit) begin
+          $display("INFO %s: write ID %0d addr %0h len %0d size %0d burst %0d cache %0h queued at %0d outstanding",
+                   NAME, i, write_out[i][k].ax.addr, write_out[i][k].ax.len, write_out[i][k].ax.size,
+                   write_out[i][k].ax.burst, write_out[i][k].ax.cache, write_out[i][k].issued);
+        end
+      end
+      foreach (read_out[i][k]) begin
+        if (shown++ < limit) begin
+          $display("INFO %s: read ID %0d addr %0h len %0d size %0d burst %0d accepted at %0d, %0d beats returned",
+                   NAME, i, read_out[i][k].ax.addr, read_out[i][k].ax.len, read_out[i][k].ax.size,
+                   read_out[i][k].ax.burst, read_out[i][k].accepted, read_out[i][k].beat);
+        end
+      end
+    end
+  endfunction
+
   // Reset of this die: every transaction of the port is gone
   function automatic void drop_all();
     aw_queue.delete();
     w_queue.delete();
     ar_queue.delete();
     for (int i = 0; i < IDS; i++) begin
-      foreach (write_out[i][k]) forget_lines(write_out[i][k].low, write_out[i][k].high);
+      foreach (write_out[i][k]) begin
+        forget_lines(write_out[i][k].low, write_out[i][k].high);
+        forgive(write_out[i][k].ax, 1'b0);
+      end
+      foreach (read_out[i][k]) forgive(read_out[i][k].ax, 1'b1);
       write_out[i].delete();
       read_out[i].delete();
     end
@@ -387,6 +431,15 @@ module tb_tl_sys_mgr
   assign arqos_o   = ar_current.qos;
   assign aruser_o  = ar_current.user;
 
+  function automatic void mark_accepted(int unsigned id);
+    foreach (read_out[id][k]) begin
+      if (read_out[id][k].accepted == 0) begin
+        read_out[id][k].accepted = cycle_i;
+        return;
+      end
+    end
+  endfunction
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       awvalid_o <= 1'b0;
@@ -402,6 +455,10 @@ module tb_tl_sys_mgr
       bready_o  <= 1'b0;
       rready_o  <= 1'b0;
     end else begin
+      if (awvalid_o && !awready_i) aw_stalls++;
+      if (wvalid_o && !wready_i) w_stalls++;
+      if (arvalid_o && !arready_i) ar_stalls++;
+
       // AW
       if (awvalid_o && awready_i) begin
         void'(aw_queue.pop_front());
@@ -415,6 +472,7 @@ module tb_tl_sys_mgr
       // W
       if (wvalid_o && wready_i) begin
         if (wlast_o) w_last_handshake = cycle_i;
+        w_handshake = cycle_i;
         void'(w_queue.pop_front());
       end
       if (w_queue.size() != 0) begin
@@ -426,7 +484,7 @@ module tb_tl_sys_mgr
 
       // AR
       if (arvalid_o && arready_i) begin
-        void'(ar_queue.pop_front());
+        mark_accepted(ar_queue.pop_front().id);
         ar_handshake = cycle_i;
       end
       if (ar_queue.size() != 0) begin
@@ -515,6 +573,13 @@ module tb_tl_sys_mgr
     end
     if (read_out[id][0].beat == read_out[id][0].ax.len || rlast_i) begin
       last_rresp[id] = rresp_i;
+      if (read_out[id][0].accepted != 0) begin
+        read_time_sum += cycle_i - read_out[id][0].accepted;
+        read_time_count++;
+        if (cycle_i - read_out[id][0].accepted > read_time_max) begin
+          read_time_max = cycle_i - read_out[id][0].accepted;
+        end
+      end
       for (longint unsigned l = read_out[id][0].low; l <= read_out[id][0].high; l++) begin
         add_count(line_reads, l, -1);
       end

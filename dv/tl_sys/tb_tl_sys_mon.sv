@@ -33,6 +33,10 @@ module tb_tl_sys_mon
   longint unsigned last_end;
   longint unsigned slots_taken;
   longint unsigned aborts;
+  longint unsigned stall_cycles;
+  longint unsigned beats_taken;
+  longint unsigned packed_beats;
+  longint unsigned empty_cycles;
 
   stream_msg_t        current;
   int unsigned     remaining;
@@ -45,6 +49,10 @@ module tb_tl_sys_mon
     last_end    = 0;
     slots_taken = 0;
     aborts      = 0;
+    stall_cycles = 0;
+    beats_taken  = 0;
+    packed_beats = 0;
+    empty_cycles = 0;
     remaining   = 0;
     valid_q     = 1'b0;
     valid_since = 0;
@@ -54,6 +62,13 @@ module tb_tl_sys_mon
   function automatic void clear();
     messages.delete();
     foreach (starts[k]) starts[k] = 0;
+  endfunction
+
+  function automatic void show();
+    foreach (messages[i]) begin
+      $display("INFO %s: type %0h header %032h, slots %0d, first slot at %0d", NAME,
+               messages[i].kind, messages[i].header, messages[i].slots, messages[i].start_valid);
+    end
   endfunction
 
   function automatic longint unsigned started_since(longint unsigned from);
@@ -86,9 +101,13 @@ module tb_tl_sys_mon
       valid_q   = 1'b0;
     end else begin
       if (tvalid_i && !valid_q) valid_since = cycle_i;
+      if (tvalid_i && !tready_i) stall_cycles++;
+      if (!tvalid_i) empty_cycles++;
       if (tvalid_i && tready_i) begin
         kept = 0;
         for (int s = 0; s < BEAT_SLOTS; s++) if (tkeep_i[SLOT_BYTES*s]) kept = s + 1;
+        beats_taken++;
+        if (remaining != 0 && remaining < kept && tuser_i[remaining]) packed_beats++;
         if (tuser_i[ABORT_BIT]) begin
           if (remaining != 0) aborts++;
           remaining = 0;
@@ -99,6 +118,7 @@ module tb_tl_sys_mon
             if (remaining != 0) sb_error($sformatf("%s: message start inside a message", NAME));
             head                = tdata_i[128*s+:8];
             current.kind        = head[7:4];
+            current.header      = tdata_i[128*s+:128];
             current.slots       = head[3:0] + 1;
             current.start_valid = valid_since;
             current.start_taken = cycle_i;

@@ -59,6 +59,7 @@ package tb_tl_sys_pkg;
   // last slot were first presented and taken
   typedef struct {
     logic [3:0]      kind;
+    logic [127:0]    header;
     int unsigned     slots;
     longint unsigned start_valid;
     longint unsigned start_taken;
@@ -229,6 +230,14 @@ package tb_tl_sys_pkg;
       if (lossy_b.exists(key)) lossy_b[key]++;
       else lossy_b[key] = 1;
     end
+  endfunction
+
+  function automatic int unsigned far_outstanding();
+    int unsigned total;
+    total = 0;
+    foreach (expected_a[key]) total += expected_a[key];
+    foreach (expected_b[key]) total += expected_b[key];
+    return total;
   endfunction
 
   function automatic int unsigned far_missing(int unsigned side);

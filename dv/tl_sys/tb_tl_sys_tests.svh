@@ -16,6 +16,12 @@ task automatic measure_window(input int unsigned e, input bit far_writes,
   longint unsigned start_bytes;
   longint unsigned now_bytes;
   longint unsigned begin_wait;
+  longint unsigned tx_slots;
+  longint unsigned tx_stalls;
+  longint unsigned tx_empty;
+  longint unsigned rx_slots;
+  longint unsigned window;
+  longint unsigned stalls;
   begin_wait = cycle;
   rate       = 0.0;
   do begin
@@ -28,6 +34,11 @@ task automatic measure_window(input int unsigned e, input bit far_writes,
   end while (now_bytes < warm_bytes);
   start_cycle = cycle;
   start_bytes = now_bytes;
+  tx_slots    = far_writes ? g_end[0].u_tx_mon.slots_taken : g_end[1].u_tx_mon.slots_taken;
+  tx_stalls   = far_writes ? g_end[0].u_tx_mon.stall_cycles : g_end[1].u_tx_mon.stall_cycles;
+  tx_empty    = far_writes ? g_end[0].u_tx_mon.empty_cycles : g_end[1].u_tx_mon.empty_cycles;
+  rx_slots    = far_writes ? g_end[1].u_rx_mon.slots_taken : g_end[0].u_rx_mon.slots_taken;
+  stalls      = far_writes ? g_end[0].u_mgr.w_stalls : g_end[0].u_mgr.ar_stalls;
   do begin
     @(posedge clk);
     now_bytes = far_writes ? g_end[1].u_mem.w_bytes : g_end[0].u_mgr.r_bytes;
@@ -36,7 +47,34 @@ task automatic measure_window(input int unsigned e, input bit far_writes,
       return;
     end
   end while (now_bytes < start_bytes + window_bytes);
-  rate = real'(now_bytes - start_bytes) / real'(cycle - start_cycle);
+  window = cycle - start_cycle;
+  rate   = real'(now_bytes - start_bytes) / real'(window);
+
+  // Where the stream of the loaded direction spends its cycles
+  tx_slots  = (far_writes ? g_end[0].u_tx_mon.slots_taken : g_end[1].u_tx_mon.slots_taken) - tx_slots;
+  tx_stalls = (far_writes ? g_end[0].u_tx_mon.stall_cycles : g_end[1].u_tx_mon.stall_cycles) -
+              tx_stalls;
+  tx_empty  = (far_writes ? g_end[0].u_tx_mon.empty_cycles : g_end[1].u_tx_mon.empty_cycles) -
+              tx_empty;
+  rx_slots  = (far_writes ? g_end[1].u_rx_mon.slots_taken : g_end[0].u_rx_mon.slots_taken) - rx_slots;
+  stalls = (far_writes ? g_end[0].u_mgr.w_stalls : g_end[0].u_mgr.ar_stalls) - stalls;
+  measure({kind, far_writes ? "_w_stall_fraction" : "_ar_stall_fraction"},
+          real'(stalls) / real'(window), "target report");
+  measure({kind, "_tx_axis_slots_per_beat"},
+          far_writes ? real'(g_end[0].u_tx_mon.slots_taken) / real'(g_end[0].u_tx_mon.beats_taken) :
+                       real'(g_end[1].u_tx_mon.slots_taken) / real'(g_end[1].u_tx_mon.beats_taken),
+          "target report");
+  measure({kind, "_tx_axis_packed_beats"},
+          real'(far_writes ? g_end[0].u_tx_mon.packed_beats : g_end[1].u_tx_mon.packed_beats),
+          "target report");
+  if (!far_writes) begin
+    measure("tput_read_round_trip_mean_cycles", real'(g_end[0].u_mgr.read_time_sum) /
+            real'(g_end[0].u_mgr.read_time_count), "target report");
+  end
+  measure({kind, "_tx_axis_slots_per_cycle"}, real'(tx_slots) / real'(window), "target report");
+  measure({kind, "_tx_axis_stall_fraction"}, real'(tx_stalls) / real'(window), "target report");
+  measure({kind, "_tx_axis_empty_fraction"}, real'(tx_empty) / real'(window), "target report");
+  measure({kind, "_rx_axis_slots_per_cycle"}, real'(rx_slots) / real'(window), "target report");
 endtask
 
 task automatic test_tput_write();
@@ -267,6 +305,52 @@ task automatic test_latency();
 endtask
 
 // =============================================================================
+// Completions of one end after posted writes of the other
+// =============================================================================
+// A posted write from B to A's memory, then a read and a non-posted write
+// from A, in turn, so the completion wait at A has exactly one posted write
+// to wait for
+task automatic test_cross_order();
+  ax_t         ax;
+  bit          done;
+  u_watchdog.set_limit(100000);
+  bring_up(1'b0);
+  recording = 1'b1;
+  for (int unsigned n = 0; n < 8; n++) begin
+    if (param_posted != 0) begin
+      ax     = stream_request(END_B, n, 1'b1);
+      ax.len = 0;
+      g_end[1].u_mgr.write_burst(ax, 1'b1);
+      g_end[1].u_mgr.wait_done(2000, done);
+      if (!done) fail($sformatf("step %0d: posted write from B not answered", n));
+    end
+
+    ax       = stream_request(END_A, n, 1'b0);
+    ax.len   = 0;
+    g_end[0].u_mgr.read_burst(ax);
+    g_end[0].u_mgr.wait_done(2000, done);
+    if (!done) fail($sformatf("step %0d: read from A not answered", n));
+
+    ax       = stream_request(END_A, n + 64, 1'b1);
+    ax.len   = param_beats - 1;
+    ax.cache = 4'b0000;
+    g_end[0].u_mgr.write_burst(ax, 1'b1);
+    g_end[0].u_mgr.wait_done(2000, done);
+    if (!done) begin
+      fail($sformatf("step %0d: non-posted write of %0d beats from A not answered", n,
+                     param_beats));
+      report_stuck();
+      g_end[0].u_tx_mon.show();
+      g_end[1].u_tx_mon.show();
+      return;
+    end
+  end
+  wait_drained(5000);
+  check_far_ports();
+  check_counters(1'b0);
+endtask
+
+// =============================================================================
 // Mixed traffic over a noisy channel, with a width change and standby
 // =============================================================================
 task automatic wait_issued(input int unsigned e, input longint unsigned count,
@@ -311,7 +395,7 @@ task automatic test_mixed();
   longint unsigned start;
   int unsigned     count;
   count = param_txns;
-  u_watchdog.set_limit(longint'(count) * 300 + 100000);
+  u_watchdog.set_limit(longint'(count) * 80 + 100000);
   bring_up(param_standby != 0);
   for (int e = 0; e < 2; e++) begin
     model_interleave[e] = 1'b1;
@@ -323,19 +407,19 @@ task automatic test_mixed();
   start_traffic(END_A, count);
   start_traffic(END_B, count);
   if (param_width_change != 0) begin
-    wait_issued(END_A, count / 4, longint'(count) * 100);
+    wait_issued(END_A, count / 4, longint'(count) * 20);
     start = cycle;
     set_link_ctrl(END_A, 2, param_standby != 0);
     wait_link_width(2, 40000);
     measure("mixed_width_x8_to_x2_cycles", real'(cycle - start), "target report");
-    wait_issued(END_A, count / 2, longint'(count) * 100);
+    wait_issued(END_A, count / 2, longint'(count) * 20);
     start = cycle;
     set_link_ctrl(END_A, 8, param_standby != 0);
     wait_link_width(8, 40000);
     measure("mixed_width_x2_to_x8_cycles", real'(cycle - start), "target report");
     if (traffic_busy[END_A] == 1'b0) fail("traffic ended before the width change back to x8");
   end
-  wait_drained(longint'(count) * 200 + 20000);
+  wait_drained(longint'(count) * 40 + 20000);
 
   // Idle until both links park, then traffic again
   if (param_standby != 0) begin
@@ -343,7 +427,7 @@ task automatic test_mixed();
     measure("mixed_standby_entry_cycles", real'(took), "target report");
     start_traffic(END_A, count / 4);
     start_traffic(END_B, count / 4);
-    wait_drained(longint'(count) * 100 + 20000);
+    wait_drained(longint'(count) * 20 + 20000);
   end
 
   set_noise(1'b0);
@@ -401,6 +485,20 @@ task automatic test_idle_standby();
         fail($sformatf("end %s: layer units gated %0d cycles after the last response",
                        end_name(e), delay));
       end
+      for (int u = 0; u < TL_UNITS; u++) begin
+        if (((GATED_UNITS >> u) & 1) != 0 && unit_last_on[e][u] + 1 > last) begin
+          $display("INFO end %s: unit %0d enabled until %0d cycles after the last response",
+                   end_name(e), u, unit_last_on[e][u] + 1 - last);
+        end
+      end
+      if (rx_last_end[e] > last) begin
+        $display("INFO end %s: last message received %0d cycles after the last response",
+                 end_name(e), rx_last_end[e] - last);
+      end
+      delay = rx_last_end[e] > last ? rx_last_end[e] : last;
+      if (tx_last_start[e] > delay) delay = tx_last_start[e];
+      measure($sformatf("idle_gate_cycles_after_last_message_%s", end_name(e)),
+              real'(gated_since[e] > delay ? gated_since[e] - delay : 0), "target report");
     end
 
     // Only the credit update owed for the last freed entries may follow
@@ -457,7 +555,7 @@ task automatic test_peer_reset();
 
   reset_end = (param_end == "a") ? END_A : END_B;
   other     = 1 - reset_end;
-  u_watchdog.set_limit(longint'(param_txns) * 200 + 200000);
+  u_watchdog.set_limit(longint'(param_txns) * 100 + 200000);
   bring_up(1'b0);
   for (int e = 0; e < 2; e++) begin
     model_interleave[e] = 1'b1;
@@ -466,8 +564,8 @@ task automatic test_peer_reset();
 
   start_traffic(END_A, 1000000);
   start_traffic(END_B, 1000000);
-  wait_issued(other, param_txns, longint'(param_txns) * 100);
-  wait_issued(reset_end, param_txns, longint'(param_txns) * 100);
+  wait_issued(other, param_txns, longint'(param_txns) * 20);
+  wait_issued(reset_end, param_txns, longint'(param_txns) * 20);
 
   // Both managers may now see errors, and nothing sent so far must arrive
   traffic_halt[END_A] = 1'b1;
@@ -529,6 +627,9 @@ task automatic test_peer_reset();
   end
   measure("peer_reset_outstanding_answered_cycles", real'(cycle - link_down_at[other]),
           "target report");
+  measure("peer_reset_error_responses_other_end",
+          real'(other == END_A ? g_end[0].u_mgr.error_responses : g_end[1].u_mgr.error_responses),
+          "target report");
 
   // The probe read is answered SLVERR at once
   if (reset_end == END_A) g_end[0].u_mgr.wait_done(2000, done);
@@ -550,7 +651,7 @@ task automatic test_peer_reset();
   rw_base[END_B] += FRESH_STEP;
   start_traffic(END_A, param_txns);
   start_traffic(END_B, param_txns);
-  wait_drained(longint'(param_txns) * 200 + 20000);
+  wait_drained(longint'(param_txns) * 40 + 20000);
 
   wait_cycles(200);
   check_far_ports();
