@@ -600,8 +600,10 @@ module tb_tl_sys;
       end
     end
 
-    // Random traffic of this end's manager
+    // Random traffic of this end's manager. The first wait lets every
+    // variable take its value from the initial blocks, which run in any order.
     initial begin
+      @(posedge clk);
       forever begin
         wait (traffic_go[e]);
         traffic_busy[e] = 1'b1;
