@@ -188,8 +188,10 @@ signals of the AMBA AXI4 specification with the prefix ``s_axi_`` or
      - Level interrupt (section 10.3)
 
 In reset every valid and ready output, ``pready_o`` and ``irq_o`` are low. No
-port accepts a transfer while the logic behind it is in reset, and the first
-transfer can be accepted in the first cycle after reset ends.
+port accepts a transfer while the logic behind it is in reset. Every ready is
+driven from a register that is low in reset, so a ready rises at the first
+clock edge after reset ends at the earliest, and a transfer offered in the
+first cycle after reset is accepted from the second cycle on.
 
 3 Transactions
 ==============
@@ -426,7 +428,8 @@ listed below. ``P_DATA`` and ``NP_DATA`` carry 0 there. ``NP_RD`` has
 
 ``CPL_WR`` and ``CPL_RD`` carry the response in bits 95 to 64: two bits per
 beat of the chunk, beat j of the chunk in bits 65+2j to 64+2j (``CPL_WR`` uses
-bits 65:64 only). ``TAG``, ``ID`` and ``RELAXED`` are those of the request.
+bits 65:64 only). ``TAG``, ``ID`` and ``RELAXED`` are those of the request,
+and ``QOS`` is 0.
 ``CPL_WR`` has ``BEAT`` 0, ``NBEATS`` 0 and ``LAST`` 1.
 
 ``INIT`` carries the sender's receive capacities and the reply bit, as listed
@@ -468,9 +471,11 @@ not in section 4.2, when ``LEN`` is not 0 for ``NP_RD``, ``CPL_WR``, ``INIT``
 or ``CREDIT``, when ``LEN`` is 0 for a write or ``CPL_RD`` message, when a
 request has ``SIZE`` above 6 or ``BURST`` 3, and when a ``P_DATA`` or
 ``NP_DATA`` message does not continue the write in progress of its class (no
-write in progress, another tag, or a ``BEAT`` that is not the next one). A
-``P_WR`` or ``NP_WR`` that arrives while a write of its class is incomplete
-ends that write, which is dropped and counted as ``MALFORMED`` too. A
+write in progress, another tag, or a ``BEAT`` that is not the next one), and
+when a start mark arrives before the message in progress has all its slots. A
+``P_WR``, ``NP_WR`` or ``NP_RD`` that arrives while a write of its class is
+incomplete ends that write, which is dropped and counted as ``MALFORMED`` too.
+Slots with no start mark outside a message are ignored without a count. A
 completion whose fields do not match its outstanding request is dropped and
 counted as ``UNEXPECTED`` (section 9).
 
@@ -600,9 +605,12 @@ blocks its own completion. Every non-posted write transaction also reserves a
 tag before it is sent.
 
 Because room is reserved before a read is sent, the receive path always has
-room for a completion, and ``rx_axis_tready_o`` is low only while the parser
-takes more than one message start in a cycle, never for lack of space when the
-peer respects the credits.
+room for a completion, and ``rx_axis_tready_o`` never drops for lack of space
+when the peer respects the credits. It is low only while the parser takes a
+further message start of the same beat (one cycle for each start after the
+first), and in the cycle after a beat that gave the requester more than one
+completion beat at once. A stream of 9-slot completions at four slots a cycle
+never needs the second case.
 
 7 Units and timing
 ==================
@@ -708,8 +716,10 @@ The rules are listed below.
 
    * - Event
      - Action
-   * - Reset of this end, rise of ``link_up_i``, ``CTRL.ENABLE`` set
+   * - Reset of this end, rise of ``link_up_i``
      - New attempt with both flags clear
+   * - ``CTRL.ENABLE`` set
+     - New attempt with ``INIT_SENT`` clear and ``INIT_RECEIVED`` kept
    * - Drained (section 8.3), ``link_up_i`` high, ``CTRL.ENABLE`` set and
        ``INIT_SENT`` clear
      - Send init with ``REPLY`` equal to ``INIT_RECEIVED``, set ``INIT_SENT``
@@ -723,16 +733,30 @@ The rules are listed below.
    * - Init received with ``REPLY`` 1 while the session is up
      - The peer answered an init that this end no longer waits for. End the
        session and start a new attempt with both flags clear
-   * - Fall of ``link_up_i``, ``CTRL.ENABLE`` cleared
+   * - Fall of ``link_up_i``
      - End the session, clear both flags, send nothing until a new attempt
+   * - ``CTRL.ENABLE`` cleared
+     - End the session and clear ``INIT_SENT``. Send nothing until
+       ``CTRL.ENABLE`` is set. An init received meanwhile sets
+       ``INIT_RECEIVED``
 
 When both ends start together, both send init with ``REPLY`` 0 and each goes
 up on the other's init. When one end restarts, the other sees its init while
 up, ends its own session and answers with ``REPLY`` 1. An init with ``REPLY``
-1 is never answered. The last rule covers an end reset twice within a round
-trip: the answer to its first init brings it up, the answer to its second
-ends that session, and a new handshake follows, so the two ends never stay
-in sessions that disagree.
+1 is never answered. The rule for an init with ``REPLY`` 1 while up covers an
+end reset twice within a round trip: the answer to its first init brings it
+up, the answer to its second ends that session, and a new handshake follows,
+so the two ends never stay in sessions that disagree.
+
+An end whose ``CTRL.ENABLE`` is cleared ends its session alone. The peer learns
+of it only from the init that follows when ``CTRL.ENABLE`` is set again, and
+its non-posted requests meanwhile get no completion until its completion timer
+answers them. ``INIT_RECEIVED`` survives both edges of ``CTRL.ENABLE``,
+because a peer whose init arrived before or during the disabled time waits for
+an answer and will not send it again. An end re-enabled while the peer is
+still in the old session therefore answers with ``REPLY`` 1, the peer ends
+that session on it (section 8.1 table), and one more handshake brings both
+ends up.
 
 8.2 Session end
 ---------------
@@ -1096,7 +1120,7 @@ message, up to 24 until the update starts, and 57 back: about 150 cycles.
      - Cover the cycles from an AR handshake to its tag and room, so AR is
        taken at one a cycle while tags and room last
    * - Transmit P, NP and CPL queues
-     - 16 headers, 128 slots each
+     - 16 headers and 128 data slots each
      - Hold a whole 16-beat write (72 slots) while the next one arrives, and
        cover the arbiter's turn of the other classes
 
@@ -1129,12 +1153,20 @@ at rest, while it holds an output valid, and in the cycle after it raised an
 event or a pulse, so that the pulse returns to 0. Counter events are high for
 exactly one cycle per event.
 
-Messages between units travel as ``msg_beat_t``: up to four slots as a prefix
-(``count`` 1 to 4), ``sop`` on the beat whose slot 0 is the header, ``eop`` on
-the beat that ends the message, and one message per beat. The ``stamp`` is
-set on the ``sop`` beat of NP messages to the completer and of completions to
-the requester. ``abort`` is set only on an ``eop`` beat of the completion
-stream to the requester, and tells it to discard the message.
+Messages between units travel as ``msg_beat_t``, one message per beat. The
+beat with ``sop`` carries the header slot in ``hdr`` and up to four of the
+slots after it in ``slots``. Every later beat carries up to four slots. The
+slots are a prefix of ``count`` (0 to 4, and at least 1 on a beat without
+``sop``), and ``eop`` marks the beat that ends the message. Every beat but the
+last is full, so a message of n slots takes max(1, ceil((n - 1) / 4)) beats. A one-slot message
+is one beat with ``sop``, ``eop`` and ``count`` 0, and a 9-slot message takes
+two beats, so every stream between units carries 128-byte chunks at one chunk
+in two cycles, above the link's rate. The ``stamp`` is set on the ``sop`` beat
+of NP messages to the completer and of completions to the requester.
+``abort`` is set only on an ``eop`` beat of the completion stream to the
+requester, and tells it to discard the message. A message that a unit has
+started on a stream is always finished, also after a session end, and the
+receiving unit drops what section 8.2 drops.
 
 14.2 Unit connections
 ---------------------
@@ -1160,7 +1192,7 @@ data.
    * - ``pyl_tl_rx``
      - ``pyl_tl_req``
      - ``cpl_*``: completions with their stamp. The requester keeps its ready
-       high out of reset and takes four slots a cycle
+       high out of reset and takes a beat every cycle
    * - ``pyl_tl_rx``
      - ``pyl_tl_cpl``
      - ``p_*`` and ``np_*``: messages read out of the receive queues, with

@@ -50,7 +50,6 @@ module pyl_tl_req_wr
 
   localparam int unsigned AW_DEPTH = 4;
   localparam int unsigned W_DEPTH = 4;
-  localparam int unsigned NP_CNT_W = 8;
 
   typedef struct packed {
     axi_ax_t ax;
@@ -61,86 +60,29 @@ module pyl_tl_req_wr
   // ===========================================================================
   // Non-posted bursts per ID
   // ===========================================================================
-  logic aw_take;
-  logic table_ready_d, table_ready_q;
-  logic [NP_IDS-1:0] id_valid_d, id_valid_q;
-  logic      [ID_MAX_W-1:0] id_value_d    [NP_IDS];
-  logic      [ID_MAX_W-1:0] id_value_q    [NP_IDS];
-  logic      [NP_CNT_W-1:0] id_count_d    [NP_IDS];
-  logic      [NP_CNT_W-1:0] id_count_q    [NP_IDS];
-  logic      [  NP_IDS-1:0] aw_match;
-  logic      [  NP_IDS-1:0] b_match;
-  logic                     aw_posted;
-  logic                     aw_fifo_ready;
-  aw_entry_t                aw_entry;
+  logic      aw_take;
+  logic      table_ready;
+  logic      ids_busy;
+  logic      aw_posted;
+  logic      aw_fifo_ready;
+  aw_entry_t aw_entry;
 
-  assign aw_ready_o = aw_fifo_ready && table_ready_q;
+  assign aw_ready_o = aw_fifo_ready && table_ready;
   assign aw_take    = aw_valid_i && aw_ready_o;
 
-  always_comb begin
-    for (int e = 0; e < NP_IDS; e++) begin
-      aw_match[e] = id_valid_q[e] && id_value_q[e] == aw_i.id;
-      b_match[e]  = id_valid_q[e] && id_value_q[e] == npb_id_i;
-    end
-  end
-
-  assign aw_posted = aw_i.cache[0] && !(|aw_match) && session_up_i;
-
-  always_comb begin
-    logic placed;
-    logic [NP_IDS-1:0] free_after;
-    id_valid_d = id_valid_q;
-    id_value_d = id_value_q;
-    id_count_d = id_count_q;
-    placed     = 1'b0;
-
-    // Answer returned
-    for (int e = 0; e < NP_IDS; e++) begin
-      if (npb_done_i && b_match[e]) begin
-        id_count_d[e] = id_count_q[e] - NP_CNT_W'(1);
-      end
-    end
-
-    // Burst counted as non-posted
-    if (aw_take && !aw_posted) begin
-      for (int e = 0; e < NP_IDS; e++) begin
-        if (aw_match[e]) begin
-          id_count_d[e] = id_count_d[e] + NP_CNT_W'(1);
-          placed        = 1'b1;
-        end
-      end
-      for (int e = 0; e < NP_IDS; e++) begin
-        if (!placed && !id_valid_q[e]) begin
-          id_value_d[e] = aw_i.id;
-          id_count_d[e] = NP_CNT_W'(1);
-          placed        = 1'b1;
-        end
-      end
-    end
-
-    for (int e = 0; e < NP_IDS; e++) begin
-      id_valid_d[e] = id_count_d[e] != '0;
-    end
-
-    free_after    = ~id_valid_d;
-    table_ready_d = |free_after;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_ready_q <= 1'b0;
-      id_valid_q    <= '0;
-      for (int e = 0; e < NP_IDS; e++) begin
-        id_value_q[e] <= '0;
-        id_count_q[e] <= '0;
-      end
-    end else begin
-      table_ready_q <= table_ready_d;
-      id_valid_q    <= id_valid_d;
-      id_value_q    <= id_value_d;
-      id_count_q    <= id_count_d;
-    end
-  end
+  pyl_tl_req_wr_ids u_ids (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .session_up_i   (session_up_i),
+      .aw_take_i      (aw_take),
+      .aw_id_i        (aw_i.id),
+      .aw_bufferable_i(aw_i.cache[0]),
+      .aw_posted_o    (aw_posted),
+      .ready_o        (table_ready),
+      .npb_done_i     (npb_done_i),
+      .npb_id_i       (npb_id_i),
+      .busy_o         (ids_busy)
+  );
 
   // ===========================================================================
   // AW and W queues
@@ -162,7 +104,7 @@ module pyl_tl_req_wr
   ) u_aw_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(aw_valid_i && table_ready_q),
+      .valid_i(aw_valid_i && table_ready),
       .ready_o(aw_fifo_ready),
       .data_i (aw_entry),
       .valid_o(aw_head_valid),
@@ -324,10 +266,12 @@ module pyl_tl_req_wr
   logic pb_fifo_ready;
   logic em_needs_pb;
   logic local_end;
+  logic last_txn;
 
   assign beat_here     = ctx_valid && w_head_valid;
   assign txn_end       = cur_beat == cur_txn_len;
   assign burst_end     = cur_left == '0;
+  assign last_txn      = cur_left == 8'(cur_txn_len - cur_beat);
   assign chunk_close   = (4'(cur_chunk_beat) == bpc - 4'd1) || txn_end;
   assign em_needs_pb   = cur_posted && burst_end;
   assign local_end     = beat_here && cur_local && burst_end;
@@ -386,7 +330,7 @@ module pyl_tl_req_wr
         beat_d        = '0;
         txn_len_d     = (cur_left - 8'd1 > 8'd15) ? 4'd15 : 4'(cur_left - 8'd1);
         mask_d        = wrap_mask(cur_ax.burst, cur_ax.size, txn_len_d);
-        txn_addr_d    = aligned + (ADDR_MAX_W'(cur_txn + 4'd1) << (cur_ax.size + 3'd4));
+        txn_addr_d    = aligned + (ADDR_MAX_W'(cur_txn + 4'd1) << (4'(cur_ax.size) + 4'd4));
         chunk_beat_d  = '0;
         chunk_first_d = '0;
       end else begin
@@ -453,19 +397,19 @@ module pyl_tl_req_wr
   req_hdr_t       hdr;
   logic     [3:0] data_slots;
   logic           need_strb;
-  logic     [3:0] total_slots;
+  logic     [3:0] body_slots;
   logic           first_msg;
   slot_t          strb_slot;
-  slot_t          msg_slot    [MSG_SLOTS];
+  slot_t          body_slot  [BODY_SLOTS];
 
-  assign first_msg   = cur_chunk_first == '0;
-  assign data_slots  = 4'((4'(cur_chunk_beat) + 4'd1) * 4'(spb));
-  assign need_strb   = !merged_full;
-  assign total_slots = 4'd1 + 4'(need_strb) + data_slots;
+  assign first_msg  = cur_chunk_first == '0;
+  assign data_slots = 4'((4'(cur_chunk_beat) + 4'd1) * 4'(spb));
+  assign need_strb  = !merged_full;
+  assign body_slots = 4'(need_strb) + data_slots;
 
   always_comb begin
     hdr = '0;
-    hdr.common.len = total_slots - 4'd1;
+    hdr.common.len = body_slots;
     hdr.common.mtype  = cur_posted ? (first_msg ? MSG_P_WR : MSG_P_DATA)
                                    : (first_msg ? MSG_NP_WR : MSG_NP_DATA);
     hdr.common.id = cur_ax.id;
@@ -485,22 +429,20 @@ module pyl_tl_req_wr
     end
   end
 
+  // Strobe slot, if any, ahead of the data
   always_comb begin
     for (int i = 0; i < CHUNK_SLOTS; i++) begin
       strb_slot[i*SLOT_BYTES+:SLOT_BYTES] = (i < int'(data_slots)) ? merged_strb[i] : '0;
     end
-    msg_slot[0] = hdr;
-    for (int i = 1; i < MSG_SLOTS; i++) begin
-      msg_slot[i] = '0;
-    end
+    body_slot[CHUNK_SLOTS] = '0;
     if (need_strb) begin
-      msg_slot[1] = strb_slot;
+      body_slot[0] = strb_slot;
       for (int i = 0; i < CHUNK_SLOTS; i++) begin
-        msg_slot[2+i] = merged_slot[i];
+        body_slot[1+i] = merged_slot[i];
       end
     end else begin
       for (int i = 0; i < CHUNK_SLOTS; i++) begin
-        msg_slot[1+i] = merged_slot[i];
+        body_slot[i] = merged_slot[i];
       end
     end
   end
@@ -508,9 +450,12 @@ module pyl_tl_req_wr
   // ===========================================================================
   // Emission
   // ===========================================================================
+  // The sop beat carries the header beside the first four body slots, so a
+  // chunk of eight data slots leaves in two beats.
   logic em_valid_d, em_valid_q;
-  slot_t em_slot_q[MSG_SLOTS];
-  logic [3:0] em_total_d, em_total_q;
+  slot_t em_hdr_q;
+  slot_t em_slot_q[BODY_SLOTS];
+  logic [3:0] em_body_d, em_body_q;
   logic [1:0] em_index_d, em_index_q;
   logic em_np_d, em_np_q;
   logic                     em_first_q;
@@ -527,11 +472,12 @@ module pyl_tl_req_wr
   always_comb begin
     logic [4:0] start;
     logic [4:0] rest;
-    start   = 5'(em_index_q) << 2;
-    rest    = 5'(em_total_q) - start;
-    em_beat = '0;
+    start       = 5'(em_index_q) << 2;
+    rest        = 5'(em_body_q) - start;
+    em_beat     = '0;
+    em_beat.hdr = em_hdr_q;
     for (int s = 0; s < BEAT_SLOTS; s++) begin
-      em_beat.slots[s] = (int'(start) + s < MSG_SLOTS) ? em_slot_q[int'(start)+s] : '0;
+      em_beat.slots[s] = (int'(start) + s < BODY_SLOTS) ? em_slot_q[int'(start)+s] : '0;
     end
     em_eop        = rest <= 5'd4;
     em_beat.count = em_eop ? SLOT_CNT_W'(rest) : SLOT_CNT_W'(4);
@@ -557,7 +503,7 @@ module pyl_tl_req_wr
 
   always_comb begin
     em_valid_d = em_valid_q;
-    em_total_d = em_total_q;
+    em_body_d  = em_body_q;
     em_index_d = em_index_q;
     em_np_d    = em_np_q;
     if (em_take) begin
@@ -568,7 +514,7 @@ module pyl_tl_req_wr
     end
     if (em_load) begin
       em_valid_d = 1'b1;
-      em_total_d = total_slots;
+      em_body_d  = body_slots;
       em_index_d = '0;
       em_np_d    = !cur_posted;
     end
@@ -577,12 +523,12 @@ module pyl_tl_req_wr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       em_valid_q <= 1'b0;
-      em_total_q <= '0;
+      em_body_q  <= '0;
       em_index_q <= '0;
       em_np_q    <= 1'b0;
     end else begin
       em_valid_q <= em_valid_d;
-      em_total_q <= em_total_d;
+      em_body_q  <= em_body_d;
       em_index_q <= em_index_d;
       em_np_q    <= em_np_d;
     end
@@ -591,10 +537,11 @@ module pyl_tl_req_wr
   // Message content, qualified by em_valid_q
   always_ff @(posedge clk_i) begin
     if (em_load) begin
-      em_slot_q       <= msg_slot;
+      em_hdr_q        <= hdr;
+      em_slot_q       <= body_slot;
       em_first_q      <= first_msg;
       em_txn_last_q   <= txn_end;
-      em_burst_last_q <= burst_end;
+      em_burst_last_q <= last_txn;
       em_pb_q         <= em_needs_pb;
       em_id_q         <= cur_ax.id;
       em_relaxed_q    <= cur_ax.relaxed;
@@ -622,7 +569,7 @@ module pyl_tl_req_wr
   );
 
   assign busy_o = aw_head_valid || w_head_valid || active_q || em_valid_q || pb_count != '0
-                  || (|id_valid_q);
+                  || ids_busy;
 
   // ===========================================================================
   // Assertions
@@ -632,7 +579,6 @@ module pyl_tl_req_wr
   `PYL_ASSERT(a_wlast, beat_here |-> w_head.last == burst_end)
   `PYL_ASSERT(a_queue_bound, aw_count <= 3'(AW_DEPTH) && w_count <= 3'(W_DEPTH))
   `PYL_ASSERT(a_pb_room, pb_push |-> pb_fifo_ready)
-  `PYL_ASSERT(a_npb_known_id, npb_done_i |-> |b_match)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {aw_ready_o, w_ready_o, p_valid_o, np_valid_o, busy_o})
   `PYL_COVER(c_strobe_slot, em_load && need_strb)
   `PYL_COVER(c_split, w_pop && txn_end && !burst_end)
