@@ -644,6 +644,20 @@ task automatic test_peer_reset();
   wait_link_width(8, 20000);
   wait_sessions(10000);
   measure("peer_reset_session_up_cycles", real'(cycle - reset_at), "target report");
+
+  // A request that a halted traffic process had already begun can be taken
+  // just before the reset, answered OKAY as posted, and then lost with the
+  // session, so every transaction issued so far may be missing
+  start = cycle;
+  while (traffic_busy[END_A] || traffic_busy[END_B] || mgr_pending[END_A] != 0 ||
+         mgr_pending[END_B] != 0) begin
+    @(posedge clk);
+    if (cycle - start > 20000) begin
+      fail("old traffic not finished after the new session started");
+      break;
+    end
+  end
+  far_make_lossy();
   wait_drained(20000);
   g_end[0].u_mgr.errors_allowed = 1'b0;
   g_end[1].u_mgr.errors_allowed = 1'b0;
