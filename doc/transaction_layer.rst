@@ -432,8 +432,9 @@ bits 65:64 only). ``TAG``, ``ID`` and ``RELAXED`` are those of the request,
 and ``QOS`` is 0.
 ``CPL_WR`` has ``BEAT`` 0, ``NBEATS`` 0 and ``LAST`` 1.
 
-``INIT`` carries the sender's receive capacities and the reply bit, as listed
-below.
+``INIT`` carries the credits that the sender's receive queues grant, which are
+their capacities unless work of an ended session still waits in them (section
+8.3), and the reply bit, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -571,7 +572,7 @@ slot after its header (strobe and data slots). A transmitter sends a P or NP
 message only when the peer's credits of that class cover its header and every
 slot. Completions, init and credit updates need no credit.
 
-A transmitter's credits start at the capacities of the peer's init and grow by
+A transmitter's credits start at the grants of the peer's init and grow by
 the running counts of the peer's credit updates. The available credit of a
 kind is the capacity plus the last running count received minus the credits
 consumed since the peer's init, modulo 4,096. The receiver's running counts
@@ -705,10 +706,13 @@ nine allow at the link's 3.75 slots a cycle.
 8.1 Init handshake
 ------------------
 
-A session starts when an end with ``link_up_i`` high has sent its init and
-received the peer's. Each end keeps two flags for the current attempt:
+A session starts when an end with ``link_up_i`` high has sent an init and
+received one from the peer. Each end keeps two flags for the current attempt:
 ``INIT_SENT`` and ``INIT_RECEIVED``. The session is up while both are set.
-The rules are listed below.
+An init with ``REPLY`` 0 opens an attempt and asks for an answer, and every
+such init is answered with an init with ``REPLY`` 1, also by an end that has
+already sent its own. An init with ``REPLY`` 1 is never answered. The rules
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -716,23 +720,26 @@ The rules are listed below.
 
    * - Event
      - Action
-   * - Reset of this end, rise of ``link_up_i``
+   * - Reset of this end
+     - Both flags clear. For ``QUIET_CYCLES`` (1,024) cycles after the reset
+       every received message is dropped and nothing is sent, then a new
+       attempt starts
+   * - Rise of ``link_up_i``
      - New attempt with both flags clear
    * - ``CTRL.ENABLE`` set
      - New attempt with ``INIT_SENT`` clear and ``INIT_RECEIVED`` kept
-   * - Drained (section 8.3), ``link_up_i`` high, ``CTRL.ENABLE`` set and
-       ``INIT_SENT`` clear
+   * - New attempt, ``link_up_i`` high and ``CTRL.ENABLE`` set
      - Send init with ``REPLY`` equal to ``INIT_RECEIVED``, set ``INIT_SENT``
    * - Init received with ``REPLY`` 0 while the session is down
-     - Set ``INIT_RECEIVED``
+     - Set ``INIT_RECEIVED``. If ``INIT_SENT`` is already set, answer with an
+       init with ``REPLY`` 1, and the session is up once it is sent
    * - Init received with ``REPLY`` 0 while the session is up
      - The peer restarted. End the session and start a new attempt with
-       ``INIT_RECEIVED`` set, so the init that follows is a reply
+       ``INIT_RECEIVED`` set, so the init that follows is the answer
    * - Init received with ``REPLY`` 1 while the session is down
      - Set ``INIT_RECEIVED``
    * - Init received with ``REPLY`` 1 while the session is up
-     - The peer answered an init that this end no longer waits for. End the
-       session and start a new attempt with both flags clear
+     - Ignored
    * - Fall of ``link_up_i``
      - End the session, clear both flags, send nothing until a new attempt
    * - ``CTRL.ENABLE`` cleared
@@ -740,23 +747,29 @@ The rules are listed below.
        ``CTRL.ENABLE`` is set. An init received meanwhile sets
        ``INIT_RECEIVED``
 
-When both ends start together, both send init with ``REPLY`` 0 and each goes
-up on the other's init. When one end restarts, the other sees its init while
-up, ends its own session and answers with ``REPLY`` 1. An init with ``REPLY``
-1 is never answered. The rule for an init with ``REPLY`` 1 while up covers an
-end reset twice within a round trip: the answer to its first init brings it
-up, the answer to its second ends that session, and a new handshake follows,
-so the two ends never stay in sessions that disagree.
+When both ends start together, both send init with ``REPLY`` 0, each answers
+the other's, goes up, and ignores the answer that follows. When one end
+restarts, the other sees its init while up, ends its own session and answers.
+An end reset just after it received the peer's init loses that init, sends
+its own, and is answered, so neither end waits for an init that is never
+sent.
+
+An init is sent or answered at once, without waiting for the old session's
+work to drain (section 8.3). The quiet time after a reset therefore outlasts
+any answer to an init that the end sent before the reset: that answer leaves
+the peer within a few cycles and crosses the transport within a round trip,
+so it arrives and is dropped during the quiet time. ``QUIET_CYCLES`` assumes
+that the transport delivers within about 900 cycles while ``link_up_i`` is
+high, which a Poissy-LL link at any width does unless it retrains. A reset
+of the layer together with its link needs no quiet time, because the link's
+restart loses every message in flight, but the layer keeps it anyway.
 
 An end whose ``CTRL.ENABLE`` is cleared ends its session alone. The peer learns
 of it only from the init that follows when ``CTRL.ENABLE`` is set again, and
 its non-posted requests meanwhile get no completion until its completion timer
 answers them. ``INIT_RECEIVED`` survives both edges of ``CTRL.ENABLE``,
 because a peer whose init arrived before or during the disabled time waits for
-an answer and will not send it again. An end re-enabled while the peer is
-still in the old session therefore answers with ``REPLY`` 1, the peer ends
-that session on it (section 8.1 table), and one more handshake brings both
-ends up.
+an answer and will not send it again.
 
 8.2 Session end
 ---------------
@@ -785,16 +798,23 @@ back are added to the ``P_LOST`` counter. Some of them may still be issued by
 the peer, so the count is an upper bound on the posted writes lost in the
 transport.
 
-8.3 Drain before init
----------------------
+8.3 Init after a session end
+----------------------------
 
-An end sends or answers init only when its receive queues are empty and nothing
-is outstanding at its manager port (no transaction issued without its response,
-stale or not), so its capacities are true and no completion of the old session
-can follow the init. ``STATUS.DRAINING`` is set from the session end until
-then. While the session is down, new requests at the subordinate port are
-answered at once with ``SLVERR`` (read data 0) and nothing is sent. The choice
-is made at the AW or AR handshake: a burst accepted while the session is up is
+The init that follows a session end carries the credits that the receive
+queues can grant at that moment, not their capacities: whole posted
+transactions of the old session may still wait in the receive P queue, and
+the write that the completer is issuing may still hold NP slots. Their credits
+come back in the credit updates of the new session as they leave, counted from
+0 at the init like every other freeing. No completion of the old session
+follows the init, because the transmit CPL queue is emptied at the session end
+and the responses of stale transactions are discarded. ``STATUS.DRAINING`` is
+set from a session end while the receive queues still hold work of the old
+session or a stale transaction is outstanding at the manager port.
+
+While the session is down, new requests at the subordinate port are answered
+at once with ``SLVERR`` (read data 0) and nothing is sent. The choice is made
+at the AW or AR handshake: a burst accepted while the session is up is
 carried, and one accepted while it is down is answered locally.
 
 Requests and completions received while the session is down are dropped and
@@ -1076,9 +1096,9 @@ The outcomes where two requests meet on one resource are listed below.
        unless its first chunk was already sent
    * - Session end with a completion half returned on R
      - The remaining beats carry ``SLVERR``
-   * - Init of the peer during this end's drain
-     - ``INIT_RECEIVED`` is set, and this end's init, once drained, is a
-       reply
+   * - Init of the peer while this end's own init is already sent
+     - ``INIT_RECEIVED`` is set and the peer's init is answered, so both
+       ends come up whichever sent first
    * - An APB write to ``CTRL`` and a session event in one cycle
      - Both take effect. The counter and interrupt rules of section 10 apply
 
@@ -1133,9 +1153,11 @@ Each unit runs on its own gated clock. ``pyl_tl`` enables a unit while its
 ``busy_o`` is high or while a wake term is high: the port valids and the
 upstream unit valids that reach it, a session end, and for the receiver a
 change of ``link_up_i`` or ``CTRL.ENABLE``. The registers are enabled by an
-APB selection or any counter event. With no traffic, every unit but the
-registers is clock-gated within 16 cycles of the last response, and no message
-is sent, so the link below can enter standby.
+APB selection or any counter event. When traffic stops, each end sends at most
+one more message, the credit update for its last freeing (section 6.2), and
+then nothing. Every unit but the registers is clock-gated within 16 cycles of
+the later of the last response at either AXI4 port and the last message
+received, so the link below can enter standby.
 
 14 Internal interfaces
 ======================
@@ -1212,8 +1234,9 @@ data.
      - ``session_up`` (level) and ``session_end`` (one-cycle pulse)
    * - ``pyl_tl_rx``
      - ``pyl_tl_tx``
-     - ``init_send`` (pulse) with ``init_reply``, answered by ``init_sent``
-       (pulse, the init's slot accepted at ``tx_axis``). ``peer_cap`` with a
+     - ``init_send`` (pulse) with ``init_reply`` and ``init_cap`` (the
+       credits granted), answered by ``init_sent`` (pulse, the init's slot
+       accepted at ``tx_axis``). ``peer_cap`` with a
        valid pulse when the peer's init arrives, ``peer_freed`` with a valid
        pulse when a credit update arrives, and ``own_freed`` (this end's
        running freed counts) with a valid pulse when they change

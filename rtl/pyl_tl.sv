@@ -222,6 +222,7 @@ module pyl_tl
   logic        session_end;
   logic        init_send;
   logic        init_reply;
+  credit_cap_t init_cap;
   logic        init_sent;
   logic        peer_cap_valid;
   credit_cap_t peer_cap;
@@ -366,6 +367,7 @@ module pyl_tl
     .session_end_i      (session_end),
     .init_send_i        (init_send),
     .init_reply_i       (init_reply),
+    .init_cap_i         (init_cap),
     .init_sent_o        (init_sent),
     .peer_cap_valid_i   (peer_cap_valid),
     .peer_cap_i         (peer_cap),
@@ -411,6 +413,7 @@ module pyl_tl
     .session_end_o      (session_end),
     .init_send_o        (init_send),
     .init_reply_o       (init_reply),
+    .init_cap_o         (init_cap),
     .init_sent_i        (init_sent),
     .peer_cap_valid_o   (peer_cap_valid),
     .peer_cap_o         (peer_cap),

@@ -533,6 +533,8 @@ module pyl_tl_cpl_rd
   `PYL_ASSERT(a_r_entry_id, (main_valid_q && hit) |-> id_q[idx] == main_q.id && head_q[idx])
   `PYL_ASSERT(a_r_last, (main_valid_q && hit) |-> main_q.last == hit_last)
   `PYL_ASSERT(a_one_head, $onehot0(port_match))
+  `PYL_ASSERT(a_head_valid, (head_q & ~valid_q) == '0)
+  `PYL_ASSERT(a_tail_valid, (tail_q & ~valid_q) == '0)
   `PYL_ASSERT(a_one_tail, $onehot0(tail_match))
   `PYL_ASSERT(a_no_overrun, accept |-> !spare_valid_q)
   `PYL_ASSERT(a_spare_behind_main, spare_valid_q |-> main_valid_q)

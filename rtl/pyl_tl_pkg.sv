@@ -68,6 +68,7 @@ package pyl_tl_pkg;
   localparam int unsigned CAP_DATA_W   = 16;
   localparam int unsigned STAMP_W      = 16;
   localparam int unsigned CREDIT_BOUND = 16;
+  localparam int unsigned QUIET_CYCLES = 1024;
   localparam int unsigned TIMEOUT_W    = 24;
   localparam int unsigned COUNT_W      = 8;
   localparam int unsigned COUNTER_W    = 32;
