@@ -77,7 +77,7 @@ include formal/formal.mk
 # Mutants, one-line deliberate test bugs applied to copies of the RTL
 # =============================================================================
 MUTANT_UNITS ?= tx_packer rx_unpacker retry link_ctrl tx_encoder lane rx_decoder rx_tracker \
-                regs pwr_mgr
+                regs pwr_mgr tl_req tl_tx tl_rx tl_cpl tl_regs
 
 mutants:
 	$(PYTHON) dv/scripts/mutants.py run --jobs $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) $(MUTANT_UNITS)
