@@ -382,8 +382,9 @@ was written, by a reviewer with no part in it who had the Poissy-LL
 requirements and the link's stream and restart rules. Its budgets held: 53.3
 bytes a cycle for eight data slots in nine at 3.75 slots a cycle, credit
 traffic under 1%, and four register stages for each 4-cycle latency path.
-Writing the specification from the reviewed plan turned up four more faults
-(rows T6 to T9). Section numbers in this part are those of the Poissy-LL
+Writing the specification from the reviewed plan turned up three more faults
+(rows T7 to T9), and the Murphi model of the layer's protocol found three
+(rows T6, T10 and T11). Section numbers in this part are those of the Poissy-LL
 Transaction Layer Specification. Test names carry the prefix ``tl/`` for the
 transaction layer's bench (``dv/tl``) and ``unit/`` and the bench for its
 unit benches.
@@ -450,13 +451,17 @@ The findings are listed in the table below.
      - ``tl/t5_read_256``, ``unit/tl_req/read_256_narrow``,
        ``unit/tl_req/read_256_full``
    * - T6
-     - An end reset twice within a round trip goes up on the peer's answer to
-       its first init. The peer then restarts on the second init and drops
-       the requests that the reset end sends meanwhile, while the reset end
-       stays up and waits for their completions.
-     - Hang
-     - An init with the reply bit set that arrives while the session is up
-       ends the session and starts a new handshake (section 8.1).
+     - An end reset within a round trip of sending its init takes the peer's
+       answer to that init for the answer to its new one. The peer, which
+       answered only after draining its old session, then restarts on the new
+       init, while credit updates and completions of the first pairing reach
+       it in the second: credits are overdrawn and a completion can be
+       matched to a new read on the same tag. Found by the Murphi model.
+     - Data corruption
+     - Init is answered at once and grants the credits free at that moment,
+       and an end drops every message for a quiet time of 1,024 cycles after
+       its own reset, so an answer to an init sent before the reset arrives
+       during it (sections 8.1 and 8.3).
      - The Murphi model ``model/tl.m``, ``unit/tl_rx`` session runs
    * - T7
      - Narrow beats packed several to a slot make a completion that the far
@@ -484,3 +489,22 @@ The findings are listed in the table below.
      - The completer issues a write's AW only once every chunk of the
        transaction is in the receive queue (section 7.4).
      - ``unit/tl_cpl/session_end_midtraffic``, ``tl/session_drop``
+   * - T10
+     - An end reset just after it received the peer's init loses it and
+       sends its own. The peer, which had already sent its init, goes up on
+       it without answering, and the reset end waits for an init that never
+       comes. Found by the Murphi model.
+     - Hang
+     - Every init with the reply bit clear is answered, also by an end that
+       has already sent its own, and an answer received while up is ignored
+       (section 8.1).
+     - The Murphi model ``model/tl.m``, ``unit/tl_rx`` session runs
+   * - T11
+     - Two reads of one ID wait at a slow target, and the completion timer of
+       the younger one expires first. Its ``SLVERR`` then leaves ahead of the
+       older read's response, against the order of one ID. Found by the
+       Murphi model.
+     - Ordering violation
+     - The timer watches only the oldest outstanding transaction in issue
+       order, so answers keep request order within an ID (section 9).
+     - The Murphi model ``model/tl.m``, ``unit/tl_req/timeout``
