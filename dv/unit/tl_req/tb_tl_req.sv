@@ -460,6 +460,7 @@ module tb_tl_req;
   // ===========================================================================
   int     w_beat;
   bit     releasing;
+  longint aw_taken_at;
   longint ar_taken_at;
   longint w_taken_at;
 
@@ -474,6 +475,7 @@ module tb_tl_req;
       if (aw_valid && aw_ready && rst_n) begin
         automatic int bi = aw_todo.pop_front();
         automatic bit np_busy = np_open.exists(bursts[bi].id) && np_open[bursts[bi].id] > 0;
+        aw_taken_at = longint'(cycle);
         bursts[bi].local_ans = !session_up;
         bursts[bi].posted = session_up && bursts[bi].cache[0] && !np_busy;
         if (!bursts[bi].posted) begin
@@ -685,6 +687,7 @@ module tb_tl_req;
 
   bit     np_free_down;
   longint np_first_at;
+  longint np_eop_at;
   longint p_first_at;
   int     drops_done;
   int     p_slots;
@@ -703,6 +706,7 @@ module tb_tl_req;
       end
       np_free_down = !session_up && (!np_valid || (np_ready && np_beat.eop));
       if (np_valid && np_first_at < 0) np_first_at = longint'(cycle);
+      if (np_valid && np_ready && np_beat.eop && np_eop_at < 0) np_eop_at = longint'(cycle);
       if (p_valid && p_first_at < 0) p_first_at = longint'(cycle);
       if (p_valid && p_ready) begin
         p_slots += int'(p_beat.count) + int'(p_beat.sop);
@@ -1166,6 +1170,7 @@ module tb_tl_req;
     int lat_wr;
     int lat_r;
     int lat_b;
+    int lat_npw;
     np_ready_pct = 100;
     p_ready_pct  = 100;
     repeat (20) @(posedge clk);
@@ -1186,12 +1191,17 @@ module tb_tl_req;
     $display("MEASURE %s w_to_p_slot_cycles %0d", test_name, lat_wr);
     repeat (200) @(posedge clk);
     b_valid_at = -1;
+    np_eop_at  = -1;
     make_simple(1, 64'h3000, 6, 0, '1);
+    while (np_eop_at < 0) @(posedge clk);
+    lat_npw = int'(np_eop_at - aw_taken_at);
+    $display("MEASURE %s aw_to_np_wr_eop_cycles %0d", test_name, lat_npw);
     while (b_valid_at < 0) @(posedge clk);
     lat_b = int'(b_valid_at - cpl_eop_at);
     $display("MEASURE %s cpl_to_bvalid_cycles %0d", test_name, lat_b);
     if (lat_rd > 2) fail($sformatf("AR to NP slot took %0d cycles", lat_rd));
     if (lat_wr > 2) fail($sformatf("W to P slot took %0d cycles", lat_wr));
+    if (lat_npw > 2) fail($sformatf("AW to NP_WR last beat took %0d cycles", lat_npw));
     if (lat_r > 2) fail($sformatf("completion to RVALID took %0d cycles", lat_r));
     if (lat_b > 2) fail($sformatf("completion to BVALID took %0d cycles", lat_b));
   endtask
@@ -1210,6 +1220,7 @@ module tb_tl_req;
     releasing = 0;
     drops_done = 0;
     np_first_at = 0;
+    np_eop_at = 0;
     p_first_at = 0;
     r_valid_at = 0;
     b_valid_at = 0;
