@@ -54,6 +54,9 @@ module pyl_tl_req
   // ===========================================================================
   // Nets
   // ===========================================================================
+  logic                           wr_np_offer;
+  wr_msg_t                        wr_np_offer_msg;
+  logic                           wr_np_grant;
   logic                           wr_np_valid;
   logic                           wr_np_ready;
   wr_np_t                         wr_np;
@@ -125,14 +128,14 @@ module pyl_tl_req
   logic                           new_cpl;
   arrive_t                        new_entry;
   logic                           new_take;
-  slot_t                          lead           [BEAT_SLOTS];
+  slot_t                          lead            [BEAT_SLOTS];
 
   logic       [   CBUF_BANKS-1:0] cbuf_wr_en;
-  logic       [   CBUF_ROW_W-1:0] cbuf_wr_row    [CBUF_BANKS];
-  slot_t                          cbuf_wr_data   [CBUF_BANKS];
+  logic       [   CBUF_ROW_W-1:0] cbuf_wr_row     [CBUF_BANKS];
+  slot_t                          cbuf_wr_data    [CBUF_BANKS];
   logic       [   CBUF_BANKS-1:0] cbuf_rd_en;
-  logic       [   CBUF_ROW_W-1:0] cbuf_rd_row    [CBUF_BANKS];
-  slot_t                          cbuf_rd_data   [CBUF_BANKS];
+  logic       [   CBUF_ROW_W-1:0] cbuf_rd_row     [CBUF_BANKS];
+  slot_t                          cbuf_rd_data    [CBUF_BANKS];
 
   logic                           timeout;
   logic                           unexpected;
@@ -150,30 +153,33 @@ module pyl_tl_req
   // Write intake and chunker
   // ===========================================================================
   pyl_tl_req_wr u_wr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .aw_valid_i   (aw_valid_i),
-      .aw_ready_o   (aw_ready_o),
-      .aw_i         (aw_i),
-      .w_valid_i    (w_valid_i),
-      .w_ready_o    (w_ready_o),
-      .w_i          (w_i),
-      .session_up_i (session_up_i),
-      .p_valid_o    (p_valid_o),
-      .p_ready_i    (p_ready_i),
-      .p_beat_o     (p_beat_o),
-      .np_valid_o   (wr_np_valid),
-      .np_ready_i   (wr_np_ready),
-      .np_o         (wr_np),
-      .pb_valid_o   (pb_valid),
-      .pb_ready_i   (pb_ready),
-      .pb_o         (pb),
-      .local_valid_o(wr_local_valid),
-      .local_ready_i(wr_local_ready),
-      .local_o      (wr_local),
-      .npb_done_i   (npb_done),
-      .npb_id_i     (npb_id),
-      .busy_o       (wr_busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .aw_valid_i    (aw_valid_i),
+      .aw_ready_o    (aw_ready_o),
+      .aw_i          (aw_i),
+      .w_valid_i     (w_valid_i),
+      .w_ready_o     (w_ready_o),
+      .w_i           (w_i),
+      .session_up_i  (session_up_i),
+      .p_valid_o     (p_valid_o),
+      .p_ready_i     (p_ready_i),
+      .p_beat_o      (p_beat_o),
+      .np_offer_o    (wr_np_offer),
+      .np_offer_msg_o(wr_np_offer_msg),
+      .np_grant_i    (wr_np_grant),
+      .np_valid_o    (wr_np_valid),
+      .np_ready_i    (wr_np_ready),
+      .np_o          (wr_np),
+      .pb_valid_o    (pb_valid),
+      .pb_ready_i    (pb_ready),
+      .pb_o          (pb),
+      .local_valid_o (wr_local_valid),
+      .local_ready_i (wr_local_ready),
+      .local_o       (wr_local),
+      .npb_done_i    (npb_done),
+      .npb_id_i      (npb_id),
+      .busy_o        (wr_busy)
   );
 
   // ===========================================================================
@@ -205,6 +211,9 @@ module pyl_tl_req
       .rd_valid_i    (rd_txn_valid),
       .rd_ready_o    (rd_txn_ready),
       .rd_i          (rd_txn),
+      .wr_offer_i    (wr_np_offer),
+      .wr_offer_msg_i(wr_np_offer_msg),
+      .wr_grant_o    (wr_np_grant),
       .wr_valid_i    (wr_np_valid),
       .wr_ready_o    (wr_np_ready),
       .wr_i          (wr_np),

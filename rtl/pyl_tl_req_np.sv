@@ -16,7 +16,12 @@ module pyl_tl_req_np
     output logic    rd_ready_o,
     input  rd_txn_t rd_i,
 
-    // Non-posted write messages
+    // Non-posted write message about to load in the chunker's output stage
+    input  logic    wr_offer_i,
+    input  wr_msg_t wr_offer_msg_i,
+    output logic    wr_grant_o,
+
+    // Non-posted write beats held in that stage
     input  logic   wr_valid_i,
     output logic   wr_ready_o,
     input  wr_np_t wr_i,
@@ -49,15 +54,11 @@ module pyl_tl_req_np
   `include "pyl_assert.svh"
 
   // ===========================================================================
-  // Output register
+  // Read output register
   // ===========================================================================
   logic out_valid_d, out_valid_q;
   msg_beat_t out_beat_d, out_beat_q;
-  logic out_append_d, out_append_q;
   tag_t out_tag_d, out_tag_q;
-  logic out_free;
-
-  assign out_free = !out_valid_q || np_ready_i;
 
   // ===========================================================================
   // Write transaction state
@@ -66,48 +67,73 @@ module pyl_tl_req_np
   logic lock_tagged_d, lock_tagged_q;
   tag_t lock_tag_d, lock_tag_q;
   logic drop_d, drop_q;
+  logic msg_drop_d, msg_drop_q;
   logic prefer_wr_d, prefer_wr_q;
 
-  logic wr_sop;
-  logic wr_final;
-  logic wr_start;
-  logic wr_drop;
-  logic wr_tagged;
-  logic wr_local;
-  logic wr_needs;
-  logic wr_take;
-  logic rd_can;
-  logic wr_start_can;
-  logic pick_wr;
+  // ===========================================================================
+  // Write beats in the output stage
+  // ===========================================================================
+  // A write message is shown straight from the chunker's output stage, with
+  // the tag that was taken when it loaded there.
+  logic      wr_show;
+  logic      wr_final;
+  logic      wr_local;
+  logic      wr_gone;
+  logic      port_free;
+  msg_beat_t wr_beat;
 
-  assign wr_sop    = wr_i.beat.sop;
-  assign wr_final  = wr_i.beat.eop && wr_i.last_msg;
-  assign wr_start  = !lock_q && wr_sop && wr_i.first_msg;
-  assign wr_drop   = drop_q || (wr_sop && !session_up_i);
-  assign wr_tagged = lock_q && lock_tagged_q;
-  assign wr_local  = wr_drop && wr_final && !wr_tagged && wr_i.burst_last;
+  assign wr_show  = wr_valid_i && !msg_drop_q;
+  assign wr_final = wr_i.beat.eop && wr_i.msg.last_msg;
+  assign wr_local = wr_valid_i && msg_drop_q && wr_final && !lock_tagged_q && wr_i.msg.burst_last;
 
+  // A message dropped at its load still passes the output stage, and its beats
+  // are taken here without reaching the port.
   always_comb begin
-    if (wr_drop) begin
-      wr_needs = !wr_local || (local_ready_i && !out_valid_q);
+    if (!msg_drop_q) begin
+      wr_ready_o = np_ready_i;
+    end else if (wr_local) begin
+      wr_ready_o = local_ready_i && !out_valid_q;
     end else begin
-      wr_needs = out_free && (lock_q || tag_avail_i);
+      wr_ready_o = 1'b1;
     end
   end
+
+  assign wr_gone = wr_valid_i && wr_ready_o && wr_i.beat.eop;
+  assign port_free = (!out_valid_q || np_ready_i) && (!wr_valid_i || wr_gone);
+
+  assign local_valid_o = wr_local && !out_valid_q;
+  assign local_o = '{id: wr_i.msg.id, beats_m1: '0};
+
+  always_comb begin
+    wr_beat = wr_i.beat;
+    if (wr_i.beat.sop) begin
+      wr_beat.hdr[15:8] = TAG_FIELD_W'(lock_tag_q);
+    end
+  end
+
+  // ===========================================================================
+  // Arbitration
+  // ===========================================================================
+  logic wr_start;
+  logic wr_drop;
+  logic wr_start_can;
+  logic wr_next;
+  logic rd_can;
+  logic pick_wr;
+
+  assign wr_start = !lock_q && wr_offer_msg_i.first_msg;
+  assign wr_drop = drop_q || !session_up_i;
 
   assign room_slots_o = (TXN_SLOTS_W'(rd_i.axlen) + TXN_SLOTS_W'(1)) * TXN_SLOTS_W'(beat_slots(
       rd_i.size
   ));
-  assign rd_can = rd_valid_i && session_up_i && !lock_q && out_free && tag_avail_i && room_ok_i;
-  assign wr_start_can = wr_valid_i && wr_start && wr_needs;
+  assign rd_can = rd_valid_i && session_up_i && !lock_q && port_free && tag_avail_i && room_ok_i;
+  assign wr_start_can = wr_offer_i && wr_start && (wr_drop || (port_free && tag_avail_i));
+  assign wr_next = wr_offer_i && lock_q && (wr_drop || port_free);
   assign pick_wr = wr_start_can && (!rd_can || prefer_wr_q);
 
-  assign wr_take = wr_valid_i && wr_needs && (lock_q || pick_wr);
-  assign wr_ready_o = wr_take;
+  assign wr_grant_o = pick_wr || wr_next;
   assign rd_ready_o = rd_can && !pick_wr;
-
-  assign local_valid_o = wr_valid_i && (lock_q || pick_wr) && wr_local && !out_valid_q;
-  assign local_o = '{id: wr_i.id, beats_m1: '0};
 
   // ===========================================================================
   // Read header
@@ -135,12 +161,12 @@ module pyl_tl_req_np
   always_comb begin
     out_valid_d   = out_valid_q;
     out_beat_d    = out_beat_q;
-    out_append_d  = out_append_q;
     out_tag_d     = out_tag_q;
     lock_d        = lock_q;
     lock_tagged_d = lock_tagged_q;
     lock_tag_d    = lock_tag_q;
     drop_d        = drop_q;
+    msg_drop_d    = msg_drop_q;
     prefer_wr_d   = prefer_wr_q;
     alloc_valid_o = 1'b0;
     alloc_read_o  = 1'b0;
@@ -156,7 +182,6 @@ module pyl_tl_req_np
       out_beat_d.hdr          = rd_hdr;
       out_beat_d.sop          = 1'b1;
       out_beat_d.eop          = 1'b1;
-      out_append_d            = 1'b1;
       out_tag_d               = tag_next_i;
       prefer_wr_d             = 1'b1;
       alloc_valid_o           = 1'b1;
@@ -170,62 +195,57 @@ module pyl_tl_req_np
       alloc_info_o.burst_last = rd_i.burst_last;
     end
 
-    if (wr_take) begin
+    if (wr_grant_o) begin
       if (wr_start) begin
         prefer_wr_d   = 1'b0;
         lock_tagged_d = !wr_drop;
         lock_tag_d    = tag_next_i;
       end
-      lock_d = !wr_final;
-      if (wr_drop) begin
-        drop_d = 1'b1;
-      end else begin
-        out_valid_d  = 1'b1;
-        out_beat_d   = wr_i.beat;
-        out_append_d = wr_final;
-        out_tag_d    = wr_start ? tag_next_i : lock_tag_q;
-        if (wr_sop) begin
-          out_beat_d.hdr[15:8] = TAG_FIELD_W'(out_tag_d);
-        end
-        out_beat_d.stamp = '0;
-        out_beat_d.abort = 1'b0;
-      end
       if (wr_start && !wr_drop) begin
         alloc_valid_o           = 1'b1;
         alloc_info_o.is_write   = 1'b1;
-        alloc_info_o.id         = wr_i.id;
-        alloc_info_o.relaxed    = wr_i.relaxed;
-        alloc_info_o.burst_last = wr_i.burst_last;
+        alloc_info_o.id         = wr_offer_msg_i.id;
+        alloc_info_o.relaxed    = wr_offer_msg_i.relaxed;
+        alloc_info_o.burst_last = wr_offer_msg_i.burst_last;
       end
-      if (wr_final && wr_i.burst_last) begin
+      lock_d     = !wr_offer_msg_i.last_msg;
+      msg_drop_d = wr_drop;
+      if (wr_drop) begin
+        drop_d = 1'b1;
+      end
+      if (wr_offer_msg_i.last_msg && wr_offer_msg_i.burst_last) begin
         drop_d = 1'b0;
       end
     end
   end
 
   // A transaction's tag joins the issue list once its last message is queued
-  assign append_valid_o = (out_valid_q && np_ready_i && out_append_q)
-                        || (wr_take && wr_drop && wr_final && wr_tagged);
-  assign append_tag_o = (out_valid_q && np_ready_i && out_append_q) ? out_tag_q : lock_tag_q;
+  logic rd_append;
+  logic wr_append;
+
+  assign rd_append      = out_valid_q && np_ready_i;
+  assign wr_append      = wr_valid_i && wr_ready_o && wr_final && lock_tagged_q;
+  assign append_valid_o = rd_append || wr_append;
+  assign append_tag_o   = rd_append ? out_tag_q : lock_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q   <= 1'b0;
-      out_append_q  <= 1'b0;
       out_tag_q     <= '0;
       lock_q        <= 1'b0;
       lock_tagged_q <= 1'b0;
       lock_tag_q    <= '0;
       drop_q        <= 1'b0;
+      msg_drop_q    <= 1'b0;
       prefer_wr_q   <= 1'b0;
     end else begin
       out_valid_q   <= out_valid_d;
-      out_append_q  <= out_append_d;
       out_tag_q     <= out_tag_d;
       lock_q        <= lock_d;
       lock_tagged_q <= lock_tagged_d;
       lock_tag_q    <= lock_tag_d;
       drop_q        <= drop_d;
+      msg_drop_q    <= msg_drop_d;
       prefer_wr_q   <= prefer_wr_d;
     end
   end
@@ -235,20 +255,25 @@ module pyl_tl_req_np
     out_beat_q <= out_beat_d;
   end
 
-  assign np_valid_o = out_valid_q;
-  assign np_beat_o  = out_beat_q;
-  assign idle_o     = !out_valid_q;
+  assign np_valid_o = out_valid_q || wr_show;
+  assign np_beat_o  = out_valid_q ? out_beat_q : wr_beat;
+  assign idle_o     = !np_valid_o;
   assign busy_o     = out_valid_q || lock_q || drop_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   `PYL_ASSERT_HANDSHAKE(a_np, np_valid_o, np_ready_i, np_beat_o)
-  `PYL_ASSERT(a_one_source, !(rd_ready_o && wr_take))
+  `PYL_ASSERT(a_one_owner, !(out_valid_q && wr_show))
+  `PYL_ASSERT(a_one_source, !(rd_ready_o && wr_grant_o))
+  `PYL_ASSERT(a_one_append, !(rd_append && wr_append))
+  `PYL_ASSERT(a_offer_in_place, wr_offer_i |-> lock_q != wr_offer_msg_i.first_msg)
+  `PYL_ASSERT(a_shown_tagged, wr_show |-> lock_tagged_q)
   `PYL_ASSERT(a_alloc_has_tag, alloc_valid_o |-> tag_avail_i)
-  `PYL_ASSERT(a_local_taken, (local_valid_o && !local_ready_i) |-> !wr_take)
-  `PYL_ASSERT_KNOWN(a_known_ctrl, {np_valid_o, busy_o})
-  `PYL_COVER(c_write_dropped, wr_take && wr_drop)
+  `PYL_ASSERT(a_local_taken, (local_valid_o && !local_ready_i) |-> !wr_ready_o)
+  `PYL_ASSERT_KNOWN(a_known_ctrl, {np_valid_o, wr_grant_o, busy_o})
+  `PYL_COVER(c_write_dropped, wr_grant_o && wr_drop)
   `PYL_COVER(c_read_write_meet, rd_can && wr_start_can)
+  `PYL_COVER(c_read_after_write, rd_ready_o && wr_gone)
 
 endmodule

@@ -66,14 +66,19 @@ package pyl_tl_req_pkg;
     local_t local_answer;
   } arrive_t;
 
-  // NP write message offered to the NP port
+  // Place of an NP write message in its transaction and burst
   typedef struct packed {
-    msg_beat_t           beat;
     logic                first_msg;
     logic                last_msg;
     logic [ID_MAX_W-1:0] id;
     logic                relaxed;
     logic                burst_last;
+  } wr_msg_t;
+
+  // NP write beat held in the chunker's output stage
+  typedef struct packed {
+    msg_beat_t beat;
+    wr_msg_t   msg;
   } wr_np_t;
 
   // Posted answer or answer from the far die

@@ -24,10 +24,13 @@ module pyl_tl_req_wr
     input  logic      p_ready_i,
     output msg_beat_t p_beat_o,
 
-    // Non-posted messages, to the NP arbiter
-    output logic   np_valid_o,
-    input  logic   np_ready_i,
-    output wr_np_t np_o,
+    // Non-posted messages, granted by the NP arbiter before they load
+    output logic    np_offer_o,
+    output wr_msg_t np_offer_msg_o,
+    input  logic    np_grant_i,
+    output logic    np_valid_o,
+    input  logic    np_ready_i,
+    output wr_np_t  np_o,
 
     // Posted answers
     output logic     pb_valid_o,
@@ -265,6 +268,7 @@ module pyl_tl_req_wr
   logic em_load;
   logic pb_fifo_ready;
   logic em_needs_pb;
+  logic em_ok;
   logic local_end;
   logic last_txn;
 
@@ -274,6 +278,7 @@ module pyl_tl_req_wr
   assign last_txn      = cur_left == 8'(cur_txn_len - cur_beat);
   assign chunk_close   = (4'(cur_chunk_beat) == bpc - 4'd1) || txn_end;
   assign em_needs_pb   = cur_posted && burst_end;
+  assign em_ok         = cur_posted ? (!burst_end || pb_fifo_ready) : np_grant_i;
   assign local_end     = beat_here && cur_local && burst_end;
 
   assign local_valid_o = local_end;
@@ -287,7 +292,7 @@ module pyl_tl_req_wr
         w_pop = !burst_end || local_ready_i;
       end else if (!chunk_close) begin
         w_pop = 1'b1;
-      end else if (em_free && (!em_needs_pb || pb_fifo_ready)) begin
+      end else if (em_free && em_ok) begin
         w_pop   = 1'b1;
         em_load = 1'b1;
       end
@@ -489,16 +494,29 @@ module pyl_tl_req_wr
   assign em_free = !em_valid_q || (em_take && em_eop);
   assign pb_push = em_take && em_eop && em_pb_q;
 
+  // The NP arbiter decides on a message, and takes its tag, as it loads here,
+  // so the output stage can show it on the NP port in the next cycle.
+  assign np_offer_o = beat_here && !cur_local && chunk_close && !cur_posted && em_free;
+  assign np_offer_msg_o = '{
+          first_msg: first_msg,
+          last_msg: txn_end,
+          id: cur_ax.id,
+          relaxed: cur_ax.relaxed,
+          burst_last: last_txn
+      };
+
   assign p_valid_o = em_valid_q && !em_np_q;
   assign p_beat_o = em_beat;
   assign np_valid_o = em_valid_q && em_np_q;
   assign np_o = '{
           beat: em_beat,
-          first_msg: em_first_q,
-          last_msg: em_txn_last_q,
-          id: em_id_q,
-          relaxed: em_relaxed_q,
-          burst_last: em_burst_last_q
+          msg: '{
+              first_msg: em_first_q,
+              last_msg: em_txn_last_q,
+              id: em_id_q,
+              relaxed: em_relaxed_q,
+              burst_last: em_burst_last_q
+          }
       };
 
   always_comb begin
@@ -579,6 +597,7 @@ module pyl_tl_req_wr
   `PYL_ASSERT(a_wlast, beat_here |-> w_head.last == burst_end)
   `PYL_ASSERT(a_queue_bound, aw_count <= 3'(AW_DEPTH) && w_count <= 3'(W_DEPTH))
   `PYL_ASSERT(a_pb_room, pb_push |-> pb_fifo_ready)
+  `PYL_ASSERT(a_np_load_granted, (em_load && !cur_posted) |-> (np_offer_o && np_grant_i))
   `PYL_ASSERT_KNOWN(a_known_ctrl, {aw_ready_o, w_ready_o, p_valid_o, np_valid_o, busy_o})
   `PYL_COVER(c_strobe_slot, em_load && need_strb)
   `PYL_COVER(c_split, w_pop && txn_end && !burst_end)
