@@ -889,6 +889,70 @@ module tb_tl_rx;
   endtask
 
   // ===========================================================================
+  // Dropped write helpers
+  // ===========================================================================
+  // A write of exactly two chunks, its second chunk held back
+  task automatic split_write(input int klass, input int tag, output msg_t first,
+                             output msg_t rest);
+    do begin
+      open_write[klass] = 0;
+      first = write_chunk(klass);
+    end while (open_write[klass] != 1);
+    if (klass == 1) begin
+      open_tag[klass] = tag;
+      first.slots[0][15:8] = 8'(tag);
+    end
+    rest = write_chunk(klass);
+  endtask
+
+  // A whole write of at least two chunks, sent with credit
+  task automatic send_write(input int klass, input int tag);
+    msg_t msg;
+    do begin
+      open_write[klass] = 0;
+      msg = write_chunk(klass);
+    end while (open_write[klass] == 0);
+    if (klass == 1) begin
+      open_tag[klass] = tag;
+      msg.slots[0][15:8] = 8'(tag);
+    end
+    forever begin
+      send(msg, 1'b1);
+      if (open_write[klass] == 0) break;
+      msg = write_chunk(klass);
+    end
+  endtask
+
+  // A write of one chunk
+  task automatic send_single(input int klass, input int tag);
+    msg_t msg;
+    do begin
+      open_write[klass] = 0;
+      msg = write_chunk(klass);
+    end while (open_write[klass] != 0);
+    if (klass == 1) msg.slots[0][15:8] = 8'(tag);
+    send(msg, 1'b1);
+  endtask
+
+  // Drops are counted one step at a time, so two never share a cycle. The
+  // added count is checked too, to catch a step that does not build its case.
+  task automatic check_step(input string step, input int added, ref int malformed_before);
+    wait_quiet();
+    if (exp_malformed - malformed_before != added) begin
+      fail($sformatf("%s: model counts %0d MALFORMED, the step builds %0d", step,
+                     exp_malformed - malformed_before, added));
+    end
+    if (count_malformed != exp_malformed) begin
+      fail($sformatf("%s: MALFORMED %0d, expected %0d", step, count_malformed, exp_malformed));
+    end
+    if (exp_p.size() != 0 || exp_np.size() != 0) begin
+      fail($sformatf("%s: %0d P and %0d NP messages not delivered", step, exp_p.size(),
+                     exp_np.size()));
+    end
+    malformed_before = exp_malformed;
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
   // Random legal and illegal traffic with random completer readiness
@@ -1232,6 +1296,96 @@ module tb_tl_rx;
     if (accept_slots * 100 < cycles * 399) fail("rx_axis below four slots a cycle");
   endtask
 
+  // Writes left incomplete by a session end or by a new request of their
+  // class, then their next chunk and a fresh write of the same tag
+  task automatic test_dropped_write();
+    msg_t first, rest, msg;
+    int malformed_before;
+    int saved_p_ready;
+    bring_up();
+    malformed_before = 0;
+    saved_p_ready = p_ready_pct;
+
+    // P: partial write behind a whole one at a peer restart
+    p_ready_pct = 0;
+    send_write(0, 0);
+    split_write(0, 0, first, rest);
+    send(first, 1'b1);
+    wait_stream();
+    send_init(1'b0);
+    wait_stream();
+    model_session_end();
+    p_ready_pct = 100;
+    wait_quiet();
+    expect_init(1'b1, 40);
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
+    p_ready_pct = saved_p_ready;
+    check_step("P session end", 0, malformed_before);
+    send(rest, 1'b1);
+    check_step("P_DATA after the session end", 1, malformed_before);
+    send_write(0, 0);
+    check_step("P_WR after the session end", 0, malformed_before);
+
+    // NP: partial write at a link down
+    wait_quiet();
+    split_write(1, 21, first, rest);
+    send(first, 1'b1);
+    wait_stream();
+    @(negedge clk);
+    link_up = 1'b0;
+    wait_quiet();
+    model_session_end();
+    expect_state(1'b0, 1'b0, 1'b0);
+    @(negedge clk);
+    link_up = 1'b1;
+    bring_up();
+    check_step("NP session end", 0, malformed_before);
+    send(rest, 1'b1);
+    check_step("NP_DATA after the session end", 1, malformed_before);
+    send_write(1, 21);
+    check_step("NP_WR after the session end", 0, malformed_before);
+
+    // P: a new P_WR ends the partial write
+    split_write(0, 0, first, rest);
+    send(first, 1'b1);
+    check_step("P_WR partial", 0, malformed_before);
+    send_single(0, 0);
+    check_step("P_WR ending a P write", 1, malformed_before);
+    send(rest, 1'b1);
+    check_step("P_DATA after a P_WR ended its write", 1, malformed_before);
+    send_write(0, 0);
+    check_step("P_WR after a P_WR ended a write", 0, malformed_before);
+
+    // NP: a new NP_WR ends the partial write
+    split_write(1, 9, first, rest);
+    send(first, 1'b1);
+    check_step("NP_WR partial", 0, malformed_before);
+    send_single(1, 10);
+    check_step("NP_WR ending an NP write", 1, malformed_before);
+    send(rest, 1'b1);
+    check_step("NP_DATA after an NP_WR ended its write", 1, malformed_before);
+    send_write(1, 9);
+    check_step("NP_WR after an NP_WR ended a write", 0, malformed_before);
+
+    // NP: an NP_RD ends the partial write
+    split_write(1, 33, first, rest);
+    send(first, 1'b1);
+    check_step("NP_WR partial before NP_RD", 0, malformed_before);
+    msg = new_msg(MSG_NP_RD, 1);
+    msg.slots[0] = make_hdr(MSG_NP_RD, 1, 34, 0, 0, 1'b0, 3'd3, 2'd1);
+    send(msg, 1'b1);
+    check_step("NP_RD ending an NP write", 1, malformed_before);
+    send(rest, 1'b1);
+    check_step("NP_DATA after an NP_RD ended its write", 1, malformed_before);
+    send_write(1, 33);
+    check_step("NP_WR after an NP_RD ended a write", 0, malformed_before);
+
+    final_checks(1'b1);
+    $display("INFO %s: %0d P, %0d NP delivered, %0d malformed", test_name, delivered_p,
+             delivered_np, count_malformed);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1273,6 +1427,7 @@ module tb_tl_rx;
     else if (test_name == "rx_reset") test_reset();
     else if (test_name == "rx_enable") test_enable();
     else if (test_name == "rx_cpl_rate") test_cpl_rate();
+    else if (test_name == "rx_dropped_write") test_dropped_write();
     else fail("unknown test");
 
     if (errors == 0) $display("PASS %s", test_name);
