@@ -1381,6 +1381,23 @@ module tb_tl_rx;
     send_write(1, 33);
     check_step("NP_WR after an NP_RD ended a write", 0, malformed_before);
 
+    // P: a malformed P_WR still ends the partial write
+    split_write(0, 0, first, rest);
+    send(first, 1'b1);
+    check_step("P_WR partial before a malformed P_WR", 0, malformed_before);
+    msg = new_msg(MSG_P_WR, 2);
+    msg.slots[0] = make_hdr(MSG_P_WR, 2, 0, 0, 1, 1'b1, 3'd4, 2'd3);
+    send(msg, 1'b1);
+    wait_quiet();
+
+    // Both drops fall in the header's cycle, which the counter counts once
+    exp_malformed--;
+    check_step("malformed P_WR ending a P write", 1, malformed_before);
+    send(rest, 1'b1);
+    check_step("P_DATA after a malformed P_WR ended its write", 1, malformed_before);
+    send_write(0, 0);
+    check_step("P_WR after a malformed P_WR ended a write", 0, malformed_before);
+
     final_checks(1'b1);
     $display("INFO %s: %0d P, %0d NP delivered, %0d malformed", test_name, delivered_p,
              delivered_np, count_malformed);
