@@ -36,9 +36,10 @@ module pyl_tl_rx
     // Session
     output logic session_up_o,
     output logic session_end_o,
-    output logic init_send_o,
-    output logic init_reply_o,
-    input  logic init_sent_i,
+    output logic        init_send_o,
+    output logic        init_reply_o,
+    output credit_cap_t init_cap_o,
+    input  logic        init_sent_i,
 
     // Credits
     output logic        peer_cap_valid_o,
@@ -73,8 +74,10 @@ module pyl_tl_rx
   logic                         p_head_end;
   logic                         p_head_txn_end;
   logic                         p_head_room;
-  logic                         p_freed_hdr;
-  logic        [SLOT_CNT_W-1:0] p_freed_data;
+  logic        [  CREDIT_W-1:0] p_freed_hdr;
+  logic        [  CREDIT_W-1:0] p_freed_data;
+  logic        [ CAP_HDR_W-1:0] p_free_hdr;
+  logic        [CAP_DATA_W-1:0] p_free_data;
   logic                         p_empty;
   logic                         p_busy;
 
@@ -88,8 +91,10 @@ module pyl_tl_rx
   logic                         np_head_end;
   logic                         np_head_txn_end;
   logic                         np_head_room;
-  logic                         np_freed_hdr;
-  logic        [SLOT_CNT_W-1:0] np_freed_data;
+  logic        [  CREDIT_W-1:0] np_freed_hdr;
+  logic        [  CREDIT_W-1:0] np_freed_data;
+  logic        [ CAP_HDR_W-1:0] np_free_hdr;
+  logic        [CAP_DATA_W-1:0] np_free_data;
   logic                         np_empty;
   logic                         np_busy;
 
@@ -189,6 +194,8 @@ module pyl_tl_rx
       .beat_o        (p_beat_o),
       .freed_hdr_o   (p_freed_hdr),
       .freed_data_o  (p_freed_data),
+      .free_hdr_o    (p_free_hdr),
+      .free_data_o   (p_free_data),
       .empty_o       (p_empty),
       .busy_o        (p_busy)
   );
@@ -220,6 +227,8 @@ module pyl_tl_rx
       .beat_o        (np_beat_o),
       .freed_hdr_o   (np_freed_hdr),
       .freed_data_o  (np_freed_data),
+      .free_hdr_o    (np_free_hdr),
+      .free_data_o   (np_free_data),
       .empty_o       (np_empty),
       .busy_o        (np_busy)
   );
@@ -238,6 +247,10 @@ module pyl_tl_rx
       .credit_hdr_i      (credit_hdr),
       .queues_empty_i    (p_empty && np_empty),
       .mgr_idle_i        (mgr_idle_i),
+      .p_free_hdr_i      (p_free_hdr),
+      .p_free_data_i     (p_free_data),
+      .np_free_hdr_i     (np_free_hdr),
+      .np_free_data_i    (np_free_data),
       .p_freed_hdr_i     (p_freed_hdr),
       .p_freed_data_i    (p_freed_data),
       .np_freed_hdr_i    (np_freed_hdr),
@@ -247,6 +260,7 @@ module pyl_tl_rx
       .session_start_o   (session_start),
       .init_send_o       (init_send_o),
       .init_reply_o      (init_reply_o),
+      .init_cap_o        (init_cap_o),
       .init_sent_i       (init_sent_i),
       .peer_cap_valid_o  (peer_cap_valid_o),
       .peer_cap_o        (peer_cap_o),

@@ -34,8 +34,10 @@ module pyl_tl_rx_queue
     input  logic      ready_i,
     output msg_beat_t beat_o,
 
-    output logic                  freed_hdr_o,
-    output logic [SLOT_CNT_W-1:0] freed_data_o,
+    output logic [  CREDIT_W-1:0] freed_hdr_o,
+    output logic [  CREDIT_W-1:0] freed_data_o,
+    output logic [ CAP_HDR_W-1:0] free_hdr_o,
+    output logic [CAP_DATA_W-1:0] free_data_o,
     output logic                  empty_o,
     output logic                  busy_o
 );
@@ -109,6 +111,8 @@ module pyl_tl_rx_queue
   meta_ptr_t meta_free_q, meta_free_d;
   logic open_txn_end_q, open_txn_end_d;
   logic flush_q, flush_d;
+  ring_ptr_t flush_ring_q, flush_ring_d;
+  meta_ptr_t flush_meta_q, flush_meta_d;
 
   meta_t meta_q[HDR_CAP];
 
@@ -124,8 +128,8 @@ module pyl_tl_rx_queue
   logic [STAMP_W-1:0] out_stamp_q;
   logic [1:0] out_rot_q;
 
-  logic freed_hdr_q;
-  logic [SLOT_CNT_W-1:0] freed_data_q;
+  logic [CREDIT_W-1:0] freed_hdr_q, freed_hdr_d;
+  logic [CREDIT_W-1:0] freed_data_q, freed_data_d;
 
   // ===========================================================================
   // Write side
@@ -308,6 +312,17 @@ module pyl_tl_rx_queue
     rd_txn_open_d = rd_txn_open_q;
     out_valid_d   = out_valid_q && !ready_i;
     flush_d       = flush_q || (FLUSH_END && session_end_i);
+    flush_ring_d  = flush_ring_q;
+    flush_meta_d  = flush_meta_q;
+    freed_hdr_d   = '0;
+    freed_data_d  = '0;
+
+    // The flush stops at the last whole transaction of the ended session,
+    // because requests of the next session can arrive while it waits
+    if (FLUSH_END && session_end_i) begin
+      flush_ring_d = ring_txn_q;
+      flush_meta_d = meta_txn_q;
+    end
 
     if (issue) begin
       out_valid_d  = 1'b1;
@@ -325,19 +340,36 @@ module pyl_tl_rx_queue
     end
 
     if (take) begin
-      ring_free_d = ring_add(ring_free_q, LEN_W'(out_count_q));
-      if (out_eop_q) meta_free_d = meta_free_q + 1'b1;
+      ring_free_d  = ring_add(ring_free_q, LEN_W'(out_count_q));
+      freed_data_d = CREDIT_W'(out_count_q);
+      if (out_eop_q) begin
+        meta_free_d = meta_free_q + 1'b1;
+        freed_hdr_d = CREDIT_W'(1);
+      end
     end
 
-    // Flush of the queue after a session end, once no transaction is open
+    // Flush of the queue after a session end, once no transaction is open.
+    // The dropped messages count as freed, since the init of the next
+    // session may already have gone without their credits.
     if (flush_jump) begin
-      flush_d     = 1'b0;
-      ring_rd_d   = ring_wr_q;
-      ring_free_d = ring_wr_q;
-      meta_rd_d   = meta_wr_q;
-      meta_free_d = meta_wr_q;
+      flush_d      = 1'b0;
+      ring_rd_d    = flush_ring_q;
+      ring_free_d  = flush_ring_q;
+      meta_rd_d    = flush_meta_q;
+      meta_free_d  = flush_meta_q;
+      freed_data_d = CREDIT_W'(ring_used(flush_ring_q, ring_free_q));
+      freed_hdr_d  = CREDIT_W'(flush_meta_q - meta_free_q);
     end
   end
+
+  // Free entries, offered as the grant of an init
+  logic [  USED_W-1:0] data_held;
+  logic [    META_W:0] hdrs_held;
+
+  assign data_held = ring_used(ring_wr_q, ring_free_q);
+  assign hdrs_held = meta_wr_q - meta_free_q;
+  assign free_data_o = CAP_DATA_W'(DATA_CAP) - CAP_DATA_W'(data_held);
+  assign free_hdr_o = CAP_HDR_W'(HDR_CAP) - CAP_HDR_W'(hdrs_held);
 
   // ===========================================================================
   // Registers
@@ -356,6 +388,8 @@ module pyl_tl_rx_queue
       meta_free_q    <= '0;
       open_txn_end_q <= 1'b0;
       flush_q        <= 1'b0;
+      flush_ring_q   <= '0;
+      flush_meta_q   <= '0;
       rd_open_q      <= 1'b0;
       rd_left_q      <= '0;
       rd_txn_end_q   <= 1'b0;
@@ -366,7 +400,7 @@ module pyl_tl_rx_queue
       out_eop_q      <= 1'b0;
       out_stamp_q    <= '0;
       out_rot_q      <= '0;
-      freed_hdr_q    <= 1'b0;
+      freed_hdr_q    <= '0;
       freed_data_q   <= '0;
     end else begin
       ring_wr_q      <= ring_wr_d;
@@ -381,6 +415,8 @@ module pyl_tl_rx_queue
       meta_free_q    <= meta_free_d;
       open_txn_end_q <= open_txn_end_d;
       flush_q        <= flush_d;
+      flush_ring_q   <= flush_ring_d;
+      flush_meta_q   <= flush_meta_d;
       rd_open_q      <= rd_open_d;
       rd_left_q      <= rd_left_d;
       rd_txn_end_q   <= rd_txn_end_d;
@@ -393,8 +429,8 @@ module pyl_tl_rx_queue
         out_stamp_q <= rd_open_q ? out_stamp_q : meta_cur.stamp;
         out_rot_q   <= ring_rd_q.idx[1:0];
       end
-      freed_hdr_q  <= take && out_eop_q;
-      freed_data_q <= take ? out_count_q : '0;
+      freed_hdr_q  <= freed_hdr_d;
+      freed_data_q <= freed_data_d;
     end
   end
 
@@ -417,7 +453,7 @@ module pyl_tl_rx_queue
   assign freed_hdr_o = freed_hdr_q;
   assign freed_data_o = freed_data_q;
   assign empty_o = meta_free_q == meta_wr_q && !flush_q;
-  assign busy_o       = out_valid_q || rd_open_q || visible || flush_q || freed_hdr_q
+  assign busy_o       = out_valid_q || rd_open_q || visible || flush_q || freed_hdr_q != '0
                      || freed_data_q != '0;
 
   // ===========================================================================
@@ -429,6 +465,7 @@ module pyl_tl_rx_queue
   `PYL_ASSERT(a_head_has_room, head_push_i |-> head_room_o)
   `PYL_ASSERT(a_ring_bound, ring_used(ring_wr_q, ring_free_q) <= USED_W'(RING))
   `PYL_ASSERT(a_meta_bound, meta_wr_q - meta_free_q <= (META_W + 1)'(HDR_CAP))
+  `PYL_ASSERT(a_flush_behind_write, flush_q |-> ring_used(ring_wr_q, flush_ring_q) <= USED_W'(RING))
   `PYL_ASSERT(a_read_committed, issue && !rd_open_q |-> visible)
   `PYL_ASSERT(a_out_count, valid_o && !beat_o.sop |-> beat_o.count != '0)
   `PYL_ASSERT(a_out_count_max, valid_o |-> beat_o.count <= SLOT_CNT_W'(BEAT_SLOTS))

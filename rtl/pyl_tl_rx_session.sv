@@ -1,5 +1,5 @@
 // =============================================================================
-// pyl_tl_rx_session.sv : Session handshake, drain and credit counts
+// pyl_tl_rx_session.sv : Session handshake, grants and credit counts
 // =============================================================================
 
 module pyl_tl_rx_session
@@ -21,19 +21,24 @@ module pyl_tl_rx_session
     input logic queues_empty_i,
     input logic mgr_idle_i,
 
-    // Credits freed by the completer
-    input logic                  p_freed_hdr_i,
-    input logic [SLOT_CNT_W-1:0] p_freed_data_i,
-    input logic                  np_freed_hdr_i,
-    input logic [SLOT_CNT_W-1:0] np_freed_data_i,
+    // Free entries and credits freed by the completer
+    input logic [ CAP_HDR_W-1:0] p_free_hdr_i,
+    input logic [CAP_DATA_W-1:0] p_free_data_i,
+    input logic [ CAP_HDR_W-1:0] np_free_hdr_i,
+    input logic [CAP_DATA_W-1:0] np_free_data_i,
+    input logic [  CREDIT_W-1:0] p_freed_hdr_i,
+    input logic [  CREDIT_W-1:0] p_freed_data_i,
+    input logic [  CREDIT_W-1:0] np_freed_hdr_i,
+    input logic [  CREDIT_W-1:0] np_freed_data_i,
 
     output logic session_up_o,
     output logic session_end_o,
     output logic session_start_o,
 
-    output logic init_send_o,
-    output logic init_reply_o,
-    input  logic init_sent_i,
+    output logic        init_send_o,
+    output logic        init_reply_o,
+    output credit_cap_t init_cap_o,
+    input  logic        init_sent_i,
 
     output logic        peer_cap_valid_o,
     output credit_cap_t peer_cap_o,
@@ -53,17 +58,24 @@ module pyl_tl_rx_session
   // ===========================================================================
   // State
   // ===========================================================================
+  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES);
+
   logic link_up_q;
   logic enable_q;
+  logic quiet_q, quiet_d;
+  logic [QUIET_W-1:0] quiet_count_q, quiet_count_d;
   logic init_sent_q, init_sent_d;
   logic init_received_q, init_received_d;
+  logic answer_owed_q, answer_owed_d;
   logic session_up_q, session_up_d;
   logic session_end_q;
   logic session_start_q;
   logic pending_q, pending_d;
+  logic pending_answer_q, pending_answer_d;
   logic stale_q, stale_d;
-  logic init_send_q, init_send_d;
+  logic init_send_q;
   logic init_reply_q;
+  credit_cap_t init_cap_q;
   logic drained_q;
   logic draining_q, draining_d;
 
@@ -75,40 +87,65 @@ module pyl_tl_rx_session
   credit_cnt_t own_freed_q, own_freed_d;
 
   // ===========================================================================
+  // Quiet time after reset
+  // ===========================================================================
+  always_comb begin
+    quiet_d       = quiet_q;
+    quiet_count_d = quiet_count_q;
+    if (quiet_q) begin
+      quiet_count_d = quiet_count_q + 1'b1;
+      if (quiet_count_q == QUIET_W'(QUIET_CYCLES - 1)) quiet_d = 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // Handshake
   // ===========================================================================
   logic link_rise, link_fall, enable_rise, enable_fall;
   logic link_change;
-  logic enable_change;
-  logic drained;
+  logic init_in;
+  logic restart;
+  logic ignored;
+  logic can_send;
+  logic send_open;
+  logic send_answer;
   logic send;
+  logic drained;
 
-  assign link_rise = link_up_i && !link_up_q;
-  assign link_fall = !link_up_i && link_up_q;
+  assign link_rise   = link_up_i && !link_up_q;
+  assign link_fall   = !link_up_i && link_up_q;
   assign enable_rise = enable_i && !enable_q;
   assign enable_fall = !enable_i && enable_q;
-  assign enable_change = enable_rise || enable_fall;
-  assign link_change = link_rise || link_fall || enable_change;
+  assign link_change = link_rise || link_fall || enable_rise || enable_fall;
 
-  // The completer's idle flag is a cycle behind a beat it has just taken, so
-  // it must hold for two cycles
-  assign drained = queues_empty_i && mgr_idle_i && drained_q;
+  // Peer init, dropped during the quiet time
+  assign init_in = init_valid_i && !quiet_q;
+  assign restart = init_in && session_up_q && !init_hdr_i.reply;
+  assign ignored = init_in && session_up_q && init_hdr_i.reply;
 
-  assign send = drained && link_up_i && enable_i && link_up_q && enable_q && !init_sent_q
-      && !pending_q && !init_send_q && !init_valid_i && !link_change;
+  // Send only after a session end has reached the queues, so the grant sees
+  // the partial transactions that it drops
+  assign can_send = link_up_i && enable_i && link_up_q && enable_q && !link_change && !quiet_q
+      && !pending_q && !init_valid_i && !session_up_q && !session_end_q;
+  assign send_open = can_send && !init_sent_q;
+  assign send_answer = can_send && init_sent_q && answer_owed_q;
+  assign send = send_open || send_answer;
 
   always_comb begin
-    init_sent_d     = init_sent_q;
-    init_received_d = init_received_q;
-    pending_d       = pending_q;
-    stale_d         = stale_q;
+    init_sent_d      = init_sent_q;
+    init_received_d  = init_received_q;
+    answer_owed_d    = answer_owed_q;
+    pending_d        = pending_q;
+    pending_answer_d = pending_answer_q;
+    stale_d          = stale_q;
 
     // New attempt or end without one. An init already requested then goes
     // out stale and does not count as sent. An edge of the enable keeps the
     // peer's init, which the peer will not send again.
     if (link_change) begin
-      init_sent_d = 1'b0;
-      stale_d     = pending_q;
+      init_sent_d   = 1'b0;
+      answer_owed_d = 1'b0;
+      stale_d       = pending_q;
     end
     if (link_rise || link_fall) init_received_d = 1'b0;
 
@@ -116,38 +153,50 @@ module pyl_tl_rx_session
     if (init_sent_i && pending_q) begin
       pending_d = 1'b0;
       stale_d   = 1'b0;
-      if (!stale_q && !link_change) init_sent_d = 1'b1;
-    end
-
-    // Init of the peer
-    if (init_valid_i) begin
-      if (session_up_q) begin
-        init_sent_d     = 1'b0;
-        init_received_d = !init_hdr_i.reply;
-      end else begin
-        init_received_d = 1'b1;
+      if (!stale_q && !link_change) begin
+        if (pending_answer_q) answer_owed_d = 1'b0;
+        else init_sent_d = 1'b1;
       end
     end
 
-    if (send) pending_d = 1'b1;
+    // Init of the peer
+    if (restart) begin
+      init_sent_d     = 1'b0;
+      init_received_d = 1'b1;
+    end else if (init_in && !session_up_q) begin
+      init_received_d = 1'b1;
+      if (!init_hdr_i.reply && init_sent_d) answer_owed_d = 1'b1;
+    end
+
+    if (send) begin
+      pending_d        = 1'b1;
+      pending_answer_d = send_answer;
+    end
   end
 
-  assign init_send_d = send;
-  assign session_up_d = init_sent_d && init_received_d;
-  assign draining_d   = (draining_q || (session_up_q && !session_up_d)) && !(drained && !session_up_q);
+  assign session_up_d = init_sent_d && init_received_d && !answer_owed_d;
+
+  // The completer's idle flag is a cycle behind a beat it has just taken, so
+  // it must hold for two cycles
+  assign drained = queues_empty_i && mgr_idle_i && drained_q;
+  assign draining_d = (draining_q || (session_up_q && !session_up_d)) && !drained;
 
   // ===========================================================================
   // Credit counts
   // ===========================================================================
+  // An opening init grants the free entries of this cycle, so the counts
+  // restart here and leave out the freeing that the entries already show.
+  // An answer repeats the grant of the opening init and keeps the counts,
+  // because the peer may take or ignore it.
   always_comb begin
     own_freed_d = own_freed_q;
-    if (init_sent_i && pending_q) begin
+    if (send_open) begin
       own_freed_d = '0;
     end else begin
-      own_freed_d.p_hdr   = own_freed_q.p_hdr + CREDIT_W'(p_freed_hdr_i);
-      own_freed_d.p_data  = own_freed_q.p_data + CREDIT_W'(p_freed_data_i);
-      own_freed_d.np_hdr  = own_freed_q.np_hdr + CREDIT_W'(np_freed_hdr_i);
-      own_freed_d.np_data = own_freed_q.np_data + CREDIT_W'(np_freed_data_i);
+      own_freed_d.p_hdr   = own_freed_q.p_hdr + p_freed_hdr_i;
+      own_freed_d.p_data  = own_freed_q.p_data + p_freed_data_i;
+      own_freed_d.np_hdr  = own_freed_q.np_hdr + np_freed_hdr_i;
+      own_freed_d.np_data = own_freed_q.np_data + np_freed_data_i;
     end
   end
 
@@ -158,15 +207,20 @@ module pyl_tl_rx_session
     if (!rst_ni) begin
       link_up_q          <= 1'b0;
       enable_q           <= 1'b0;
+      quiet_q            <= 1'b1;
+      quiet_count_q      <= '0;
       init_sent_q        <= 1'b0;
       init_received_q    <= 1'b0;
+      answer_owed_q      <= 1'b0;
       session_up_q       <= 1'b0;
       session_end_q      <= 1'b0;
       session_start_q    <= 1'b0;
       pending_q          <= 1'b0;
+      pending_answer_q   <= 1'b0;
       stale_q            <= 1'b0;
       init_send_q        <= 1'b0;
       init_reply_q       <= 1'b0;
+      init_cap_q         <= '0;
       drained_q          <= 1'b0;
       draining_q         <= 1'b0;
       peer_cap_valid_q   <= 1'b0;
@@ -176,21 +230,33 @@ module pyl_tl_rx_session
       own_freed_valid_q  <= 1'b0;
       own_freed_q        <= '0;
     end else begin
-      link_up_q       <= link_up_i;
-      enable_q        <= enable_i;
-      init_sent_q     <= init_sent_d;
-      init_received_q <= init_received_d;
-      session_up_q    <= session_up_d;
-      session_end_q   <= session_up_q && !session_up_d;
-      session_start_q <= !session_up_q && session_up_d;
-      pending_q       <= pending_d;
-      stale_q         <= stale_d;
-      init_send_q     <= init_send_d;
-      if (send) init_reply_q <= init_received_q;
+      link_up_q        <= link_up_i;
+      enable_q         <= enable_i;
+      quiet_q          <= quiet_d;
+      quiet_count_q    <= quiet_count_d;
+      init_sent_q      <= init_sent_d;
+      init_received_q  <= init_received_d;
+      answer_owed_q    <= answer_owed_d;
+      session_up_q     <= session_up_d;
+      session_end_q    <= session_up_q && !session_up_d;
+      session_start_q  <= !session_up_q && session_up_d;
+      pending_q        <= pending_d;
+      pending_answer_q <= pending_answer_d;
+      stale_q          <= stale_d;
+      init_send_q      <= send;
+      if (send) init_reply_q <= send_answer || init_received_q;
+      if (send_open) begin
+        init_cap_q <= '{
+            p_hdr: p_free_hdr_i,
+            p_data: p_free_data_i,
+            np_hdr: np_free_hdr_i,
+            np_data: np_free_data_i
+        };
+      end
       drained_q        <= queues_empty_i && mgr_idle_i;
       draining_q       <= draining_d;
-      peer_cap_valid_q <= init_valid_i;
-      if (init_valid_i) begin
+      peer_cap_valid_q <= init_in && !ignored;
+      if (init_in && !ignored) begin
         peer_cap_q <= '{
             p_hdr: init_hdr_i.p_hdr,
             p_data: init_hdr_i.p_data,
@@ -220,6 +286,7 @@ module pyl_tl_rx_session
   assign session_start_o = session_start_q;
   assign init_send_o = init_send_q;
   assign init_reply_o = init_reply_q;
+  assign init_cap_o = init_cap_q;
   assign peer_cap_valid_o = peer_cap_valid_q;
   assign peer_cap_o = peer_cap_q;
   assign peer_freed_valid_o = peer_freed_valid_q;
@@ -230,10 +297,9 @@ module pyl_tl_rx_session
   assign init_received_o = init_received_q;
   assign draining_o = draining_q;
 
-  // Waiting to send init means polling the completer's idle flag, which
-  // does not wake this unit
-  assign busy_o = draining_q || (link_up_q && enable_q && !init_sent_q && !pending_q)
-      || session_end_q || session_start_q || init_send_q || peer_cap_valid_q
+  // Draining polls the completer's idle flag, which does not wake this unit
+  assign busy_o = quiet_q || draining_q || (link_up_q && enable_q && !init_sent_q && !pending_q)
+      || answer_owed_q || session_end_q || session_start_q || init_send_q || peer_cap_valid_q
       || peer_freed_valid_q || own_freed_valid_q;
 
   logic unused;
@@ -247,11 +313,15 @@ module pyl_tl_rx_session
   // ===========================================================================
   `PYL_ASSERT(a_up_needs_flags, session_up_o |-> init_sent_q && init_received_q)
   `PYL_ASSERT(a_send_pulse, init_send_o |=> !init_send_o)
-  `PYL_ASSERT(a_send_when_drained, init_send_o |-> !session_up_o)
+  `PYL_ASSERT(a_send_while_down, init_send_o |-> !session_up_o)
+  `PYL_ASSERT(a_quiet_sends_nothing, quiet_q |-> !init_send_o && !pending_q)
+  `PYL_ASSERT(a_up_owes_nothing, session_up_o |-> !answer_owed_q)
   `PYL_ASSERT(a_end_pulse, session_end_o |-> !session_up_o)
   `PYL_ASSERT_KNOWN(a_known, {session_up_o, session_end_o, init_send_o, busy_o})
   `PYL_COVER(c_restart, init_valid_i && session_up_q && !init_hdr_i.reply)
   `PYL_COVER(c_late_reply, init_valid_i && session_up_q && init_hdr_i.reply)
+  `PYL_COVER(c_answer_after_own, send_answer)
+  `PYL_COVER(c_init_in_quiet, init_valid_i && quiet_q)
   `PYL_COVER(c_init_while_disabled, init_valid_i && !enable_q)
 
 endmodule

@@ -13,9 +13,10 @@ module pyl_tl_tx_credit
     input logic session_up_i,
     input logic session_end_i,
 
-    input  logic init_send_i,
-    input  logic init_reply_i,
-    output logic init_sent_o,
+    input  logic        init_send_i,
+    input  logic        init_reply_i,
+    input  credit_cap_t init_cap_i,
+    output logic        init_sent_o,
 
     input logic        peer_cap_valid_i,
     input credit_cap_t peer_cap_i,
@@ -123,7 +124,8 @@ module pyl_tl_tx_credit
   // Credit updates
   // ===========================================================================
   // The reported counts follow the receiver's running counts, which restart
-  // from 0 when this end's init is accepted.
+  // from 0 at an opening init. No update goes out while the session is down,
+  // so the reported counts restart at the session end.
   credit_cnt_t own_d, own_q;
   credit_cnt_t reported_d, reported_q;
   credit_cnt_t unreported;
@@ -138,10 +140,7 @@ module pyl_tl_tx_credit
   always_comb begin
     own_d      = own_freed_valid_i ? own_freed_i : own_q;
     reported_d = update_taken ? own_q : reported_q;
-    if (init_accepted_i) begin
-      own_d      = '0;
-      reported_d = '0;
-    end
+    if (session_end_i) reported_d = '0;
   end
 
   assign unreported = '{
@@ -177,17 +176,20 @@ module pyl_tl_tx_credit
   // ===========================================================================
   logic init_pending_d, init_pending_q;
   logic init_reply_d, init_reply_q;
+  credit_cap_t init_cap_d, init_cap_q;
   logic init_sent_q;
 
   always_comb begin
     init_pending_d = init_pending_q;
     init_reply_d   = init_reply_q;
+    init_cap_d     = init_cap_q;
     if (ctrl_taken_i && ctrl_init_o) begin
       init_pending_d = 1'b0;
     end
     if (init_send_i) begin
       init_pending_d = 1'b1;
       init_reply_d   = init_reply_i;
+      init_cap_d     = init_cap_i;
     end
   end
 
@@ -201,10 +203,10 @@ module pyl_tl_tx_credit
     init_hdr           = '0;
     init_hdr.mtype     = MSG_INIT;
     init_hdr.reply     = init_reply_q;
-    init_hdr.p_hdr     = CAP_HDR_W'(RX_P_HDR);
-    init_hdr.p_data    = CAP_DATA_W'(RX_P_DATA);
-    init_hdr.np_hdr    = CAP_HDR_W'(RX_NP_HDR);
-    init_hdr.np_data   = CAP_DATA_W'(RX_NP_DATA);
+    init_hdr.p_hdr     = init_cap_q.p_hdr;
+    init_hdr.p_data    = init_cap_q.p_data;
+    init_hdr.np_hdr    = init_cap_q.np_hdr;
+    init_hdr.np_data   = init_cap_q.np_data;
 
     credit_hdr         = '0;
     credit_hdr.mtype   = MSG_CREDIT;
@@ -235,6 +237,7 @@ module pyl_tl_tx_credit
       due_q          <= 1'b0;
       init_pending_q <= 1'b0;
       init_reply_q   <= 1'b0;
+      init_cap_q     <= '0;
       init_sent_q    <= 1'b0;
     end else begin
       peer_valid_q   <= peer_valid_d;
@@ -249,6 +252,7 @@ module pyl_tl_tx_credit
       due_q          <= due_d;
       init_pending_q <= init_pending_d;
       init_reply_q   <= init_reply_d;
+      init_cap_q     <= init_cap_d;
       init_sent_q    <= init_accepted_i;
     end
   end

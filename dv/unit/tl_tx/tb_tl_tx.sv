@@ -59,6 +59,7 @@ module tb_tl_tx;
   logic                             session_end;
   logic                             init_send;
   logic                             init_reply;
+  credit_cap_t                      init_cap;
   logic                             init_sent;
   logic                             peer_cap_valid;
   credit_cap_t                      peer_cap;
@@ -103,6 +104,7 @@ module tb_tl_tx;
       .session_end_i     (session_end),
       .init_send_i       (init_send),
       .init_reply_i      (init_reply),
+      .init_cap_i        (init_cap),
       .init_sent_o       (init_sent),
       .peer_cap_valid_i  (peer_cap_valid),
       .peer_cap_i        (peer_cap),
@@ -203,10 +205,14 @@ module tb_tl_tx;
   int                            credit_latency_max;
   int                            credit_count;
   bit                            own_free_on;
+  bit                            own_free_down;
 
   // Init
   bit                            init_pending;
   bit                            init_reply_model;
+  credit_cap_t                   init_cap_model;
+  bit                            init_opening;
+  int                            answer_count;
   longint                        init_req_cycle;
   bit                            expect_init_sent;
   int                            init_count;
@@ -586,9 +592,10 @@ module tb_tl_tx;
     init = init_hdr_t'(header);
     if (!init_pending) fail("init sent without a request");
     if (init.reply !== init_reply_model) fail("init reply bit wrong");
-    if (init.p_hdr != CAP_HDR_W'(RX_P_HDR) || init.p_data != CAP_DATA_W'(RX_P_DATA)
-        || init.np_hdr != CAP_HDR_W'(RX_NP_HDR) || init.np_data != CAP_DATA_W'(RX_NP_DATA)) begin
-      fail("init capacities wrong");
+    if (init.p_hdr != init_cap_model.p_hdr || init.p_data != init_cap_model.p_data
+        || init.np_hdr != init_cap_model.np_hdr || init.np_data != init_cap_model.np_data) begin
+      fail($sformatf("init grants %0d %0d %0d %0d, expected %p", init.p_hdr, init.p_data,
+                     init.np_hdr, init.np_data, init_cap_model));
     end
     if (init.reserved_lo != '0 || init.reserved_hi != '0) fail("init reserved bits set");
     init_pending = 1'b0;
@@ -699,13 +706,6 @@ module tb_tl_tx;
         fail("sent event pulses wrong");
       end
       if (init_sent !== expect_init_sent) fail("init_sent pulse wrong");
-      if (expect_init_sent) begin
-        own_model = '0;
-        reported  = '0;
-        own_hist_value.delete();
-        own_hist_cycle.delete();
-        scan_unreported();
-      end
       if (expect_p_lost >= 0) begin
         if (events.p_lost !== (expect_p_lost != 0)) fail("p_lost pulse wrong");
         if (expect_p_lost != 0 && int'(events.p_lost_count) != expect_p_lost) begin
@@ -768,10 +768,20 @@ module tb_tl_tx;
       end
 
       // Inputs of this cycle
+      // An opening init restarts the receiver's running counts, an answer
+      // keeps them
       if (init_send) begin
         init_pending     = 1'b1;
         init_reply_model = init_reply;
+        init_cap_model   = init_cap;
         init_req_cycle   = longint'(cycle);
+        if (init_opening) begin
+          own_model = '0;
+          reported  = '0;
+          own_hist_value.delete();
+          own_hist_cycle.delete();
+          scan_unreported();
+        end
       end
       if (own_freed_valid) begin
         own_model = own_freed;
@@ -799,6 +809,13 @@ module tb_tl_tx;
         free_at.delete();
         free_cls.delete();
         free_data.delete();
+      end
+      // Freeing while down is due only from the session start
+      if (session_up && !session_up_prev) begin
+        foreach (own_hist_cycle[index]) begin
+          if (own_hist_cycle[index] < longint'(cycle)) own_hist_cycle[index] = longint'(cycle);
+        end
+        scan_unreported();
       end
       session_up_prev  <= session_up;
       session_end_prev <= session_end;
@@ -893,9 +910,11 @@ module tb_tl_tx;
       own_freed       <= '0;
     end else begin
       own_freed_valid <= 1'b0;
-      if (init_sent) begin
-        own_freed <= '0;
-      end else if (own_free_on && session_up && !session_end && chance(own_pct)) begin
+      if (init_send && init_opening) begin
+        own_freed       <= '0;
+        own_freed_valid <= own_freed != '0;
+      end else if (own_free_on && (session_up || own_free_down) && !session_end
+                   && chance(own_pct)) begin
         credit_cnt_t next;
         next = own_freed;
         case (range(
@@ -963,9 +982,12 @@ module tb_tl_tx;
     rst_n = 1'b1;
   endtask
 
-  task automatic send_init(input bit reply);
-    init_send  <= 1'b1;
-    init_reply <= reply;
+  task automatic send_init(input bit reply, input bit opening = 1'b1,
+                           input credit_cap_t grant = big_cap());
+    init_send    <= 1'b1;
+    init_reply   <= reply;
+    init_cap     <= grant;
+    init_opening <= opening;
     tick();
     init_send <= 1'b0;
     fork
@@ -1130,6 +1152,7 @@ module tb_tl_tx;
     dense               = 1'b0;
     peer_free_on        = 1'b1;
     own_free_on         = own_pct != 0;
+    own_free_down       = 1'b0;
     latency_max         = 0;
     latency_min         = 1000;
     latency_count       = 0;
@@ -1149,6 +1172,8 @@ module tb_tl_tx;
     session_end    = 1'b0;
     init_send      = 1'b0;
     init_reply     = 1'b0;
+    init_cap       = '0;
+    init_opening   = 1'b1;
     peer_cap_valid = 1'b0;
     peer_cap       = '0;
     peer_freed     = '0;
@@ -1341,9 +1366,31 @@ module tb_tl_tx;
     if (credit_count == 0) fail("no credit update sent");
   endtask
 
+  // Grants below the capacities in every init, and in odd rounds an answer
+  // after the opening init, with freeing in between that the answer keeps
   task automatic run_init();
     for (int round = 0; round < 8; round++) begin
-      bring_up(big_cap());
+      credit_cap_t grant;
+      grant = '{p_hdr: 8'(range(1, RX_P_HDR)), p_data: 16'(range(9, RX_P_DATA)),
+                np_hdr: 8'(range(1, RX_NP_HDR)), np_data: 16'(range(9, RX_NP_DATA))};
+      send_init(1'b0, 1'b1, grant);
+      if (round % 2 == 1) begin
+        own_free_on   = 1'b1;
+        own_free_down = 1'b1;
+        own_pct       = 30;
+        tick(range(5, 30));
+        own_free_on   = 1'b0;
+        own_free_down = 1'b0;
+        tick(2);
+        send_init(1'b1, 1'b0, grant);
+      end
+      tick(range(0, 5));
+      peer_cap       <= grant;
+      peer_cap_valid <= 1'b1;
+      tick();
+      peer_cap_valid <= 1'b0;
+      session_up     <= 1'b1;
+      tick();
       own_free_on = 1'b1;
       own_pct = 10;
       gen_mix(msgs / 8, 1, 10);
@@ -1353,7 +1400,7 @@ module tb_tl_tx;
       end_session();
       tick(range(1, 10));
     end
-    if (init_count != 8) fail($sformatf("%0d inits sent", init_count));
+    if (init_count != 12) fail($sformatf("%0d inits sent, expected 12", init_count));
     bring_up(big_cap());
   endtask
 
