@@ -34,8 +34,8 @@ module pyl_tl_rx
     input  logic      mgr_idle_i,
 
     // Session
-    output logic session_up_o,
-    output logic session_end_o,
+    output logic        session_up_o,
+    output logic        session_end_o,
     output logic        init_send_o,
     output logic        init_reply_o,
     output credit_cap_t init_cap_o,

@@ -363,13 +363,13 @@ module pyl_tl_rx_queue
   end
 
   // Free entries, offered as the grant of an init
-  logic [  USED_W-1:0] data_held;
-  logic [    META_W:0] hdrs_held;
+  logic [USED_W-1:0] data_held;
+  logic [  META_W:0] hdrs_held;
 
-  assign data_held = ring_used(ring_wr_q, ring_free_q);
-  assign hdrs_held = meta_wr_q - meta_free_q;
+  assign data_held   = ring_used(ring_wr_q, ring_free_q);
+  assign hdrs_held   = meta_wr_q - meta_free_q;
   assign free_data_o = CAP_DATA_W'(DATA_CAP) - CAP_DATA_W'(data_held);
-  assign free_hdr_o = CAP_HDR_W'(HDR_CAP) - CAP_HDR_W'(hdrs_held);
+  assign free_hdr_o  = CAP_HDR_W'(HDR_CAP) - CAP_HDR_W'(hdrs_held);
 
   // ===========================================================================
   // Registers

@@ -112,8 +112,8 @@ module pyl_tl_rx_session
   logic send;
   logic drained;
 
-  assign link_rise   = link_up_i && !link_up_q;
-  assign link_fall   = !link_up_i && link_up_q;
+  assign link_rise = link_up_i && !link_up_q;
+  assign link_fall = !link_up_i && link_up_q;
   assign enable_rise = enable_i && !enable_q;
   assign enable_fall = !enable_i && enable_q;
   assign link_change = link_rise || link_fall || enable_rise || enable_fall;

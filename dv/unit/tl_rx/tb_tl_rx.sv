@@ -45,6 +45,7 @@ module tb_tl_rx;
   msg_beat_t np_beat;
   logic mgr_idle;
   logic session_up, session_end, init_send, init_reply, init_sent;
+  credit_cap_t init_cap;
   logic peer_cap_valid, peer_freed_valid, own_freed_valid;
   credit_cap_t peer_cap;
   credit_cnt_t peer_freed, own_freed;
@@ -99,6 +100,7 @@ module tb_tl_rx;
       .session_end_o     (session_end),
       .init_send_o       (init_send),
       .init_reply_o      (init_reply),
+      .init_cap_o        (init_cap),
       .init_sent_i       (init_sent),
       .peer_cap_valid_o  (peer_cap_valid),
       .peer_cap_o        (peer_cap),
@@ -180,6 +182,7 @@ module tb_tl_rx;
 
   write_state_t model_write[2];
   int           credit_used[4];
+  int           held[4];
   logic [15:0]  model_p_count;
   bit           model_session;
   msg_t         exp_p[$];
@@ -198,6 +201,8 @@ module tb_tl_rx;
     foreach (pend[klass][index]) begin
       credit_used[2*klass]--;
       credit_used[2*klass+1] -= pend[klass][index].nslots - 1;
+      held[2*klass]--;
+      held[2*klass+1] -= pend[klass][index].nslots - 1;
     end
   endfunction
 
@@ -279,6 +284,8 @@ module tb_tl_rx;
     // Requests wait in their class until the transaction is whole
     credit_used[2*klass]++;
     credit_used[2*klass+1] += msg.nslots - 1;
+    held[2*klass]++;
+    held[2*klass+1] += msg.nslots - 1;
     pend[klass].push_back(msg);
     if (is_write(mtype)) begin
       model_write[klass] = '{valid: !last, tag: tag, next_beat: beat + nbeats};
@@ -299,6 +306,12 @@ module tb_tl_rx;
   // requests the completer has not started
   function automatic void model_session_end();
     model_session = 1'b0;
+    for (int klass = 0; klass < 2; klass++) begin
+      foreach (pend[klass][index]) begin
+        held[2*klass]--;
+        held[2*klass+1] -= pend[klass][index].nslots - 1;
+      end
+    end
     pend[0].delete();
     pend[1].delete();
     model_write[0].valid = 1'b0;
@@ -416,6 +429,8 @@ module tb_tl_rx;
   longint latency_min, latency_max;
   int     latency_runs;
   int     init_requests;
+  credit_cap_t last_grant, prev_grant;
+  bit     freed_exact;
   int     init_checked;
   bit     last_reply;
   int     init_sent_delay;
@@ -492,6 +507,8 @@ module tb_tl_rx;
       index = (klass == "P") ? 0 : 2;
       if (beat.eop) freed_count[index]++;
       freed_count[index+1] += int'(beat.count);
+      if (beat.eop) held[index]--;
+      held[index+1] -= int'(beat.count);
     end
     if (klass == "CPL") cpl_beats_out++;
     in_msg = !beat.eop;
@@ -543,7 +560,13 @@ module tb_tl_rx;
       if (init_send) begin
         init_requests++;
         last_reply = init_reply;
+        prev_grant = last_grant;
+        last_grant = init_cap;
         sent_countdown = init_sent_delay;
+        if (longint'(cycle) < release_cycle + QUIET_CYCLES) begin
+          fail($sformatf("init requested %0d cycles after reset, within the quiet time",
+                         longint'(cycle) - release_cycle));
+        end
       end
 
       // Events
@@ -606,13 +629,30 @@ module tb_tl_rx;
     end
   end
 
+  function automatic int grant_of(input int index);
+    case (index)
+      0: return int'(last_grant.p_hdr);
+      1: return int'(last_grant.p_data);
+      2: return int'(last_grant.np_hdr);
+      default: return int'(last_grant.np_data);
+    endcase
+  endfunction
+
+  function automatic int capacity_of(input int index);
+    case (index)
+      0: return RX_P_HDR;
+      1: return RX_P_DATA;
+      2: return RX_NP_HDR;
+      default: return RX_NP_DATA;
+    endcase
+  endfunction
+
   function automatic bit has_credit(input msg_t msg);
     int index;
     index = (msg.slots[0][7:6] == 2'b00) ? 0 : 2;
     if (msg.slots[0][7:6] inside {2'b10, 2'b11}) return 1'b1;
-    return credit_used[index] + 1 - credit_freed[index] <= ((index == 0) ? RX_P_HDR : RX_NP_HDR)
-        && credit_used[index+1] + msg.nslots - 1 - credit_freed[index+1]
-           <= ((index == 0) ? RX_P_DATA : RX_NP_DATA);
+    return credit_used[index] + 1 - credit_freed[index] <= grant_of(index)
+        && credit_used[index+1] + msg.nslots - 1 - credit_freed[index+1] <= grant_of(index + 1);
   endfunction
 
   task automatic send(ref msg_t msg, input bit respect_credit);
@@ -779,7 +819,16 @@ module tb_tl_rx;
     end
   endtask
 
-  task automatic expect_init(input bit reply, input int limit);
+  // Cycles left of the quiet time after the last reset
+  function automatic int quiet_left();
+    longint left;
+    left = release_cycle + QUIET_CYCLES - longint'(cycle);
+    return left > 0 ? int'(left) : 0;
+  endfunction
+
+  // An opening init restarts the running counts with a fresh grant, an
+  // answer to a later init repeats the grant and keeps the counts
+  task automatic expect_init(input bit reply, input int limit, input bit opening = 1'b1);
     repeat (limit) begin
       if (init_requests != init_checked) break;
       @(posedge clk);
@@ -788,14 +837,26 @@ module tb_tl_rx;
     else if (init_requests != init_checked + 1) fail("more than one init request");
     else if (last_reply != reply) fail($sformatf("init request with REPLY %0b", last_reply));
     init_checked = init_requests;
-    wait_cycles(init_sent_delay + 3);
-    foreach (credit_used[index]) begin
-      credit_used[index] = 0;
-      credit_freed[index] = 0;
-      freed_count[index] = 0;
+    if (last_grant.p_hdr > RX_P_HDR || last_grant.p_data > RX_P_DATA
+        || last_grant.np_hdr > RX_NP_HDR || last_grant.np_data > RX_NP_DATA) begin
+      fail($sformatf("init grant %p above the capacities", last_grant));
     end
-    own_freed_last = own_freed;
-    if (own_freed != '0) fail("own_freed not restarted at the init");
+    if (!opening && last_grant != prev_grant) begin
+      fail($sformatf("answer grants %p, the opening init granted %p", last_grant, prev_grant));
+    end
+    wait_cycles(init_sent_delay + 3);
+    if (opening) begin
+      foreach (credit_used[index]) begin
+        credit_used[index] = 0;
+        freed_count[index] = 0;
+      end
+      credit_freed[0] = int'(own_freed.p_hdr);
+      credit_freed[1] = int'(own_freed.p_data);
+      credit_freed[2] = int'(own_freed.np_hdr);
+      credit_freed[3] = int'(own_freed.np_data);
+      own_freed_last = own_freed;
+      if (freed_exact && own_freed != '0) fail("own_freed not restarted at the init");
+    end
   endtask
 
   task automatic expect_no_init(input int cycles);
@@ -812,13 +873,15 @@ module tb_tl_rx;
     end
   endtask
 
+  // The peer answers this end's opening init
   task automatic bring_up();
-    expect_init(1'b0, 40);
+    expect_init(1'b0, quiet_left() + 40);
     expect_state(1'b0, 1'b1, 1'b0);
-    send_init(1'b0);
+    send_init(1'b1);
     wait_quiet();
     expect_state(1'b1, 1'b1, 1'b1);
     model_session = 1'b1;
+    expect_no_init(10);
   endtask
 
   task automatic do_reset(input int cycles);
@@ -833,9 +896,11 @@ module tb_tl_rx;
     end
     own_freed_last = '0;
     model_p_count = '0;
+    held = '{default: 0};
   endtask
 
   function automatic void clear_model();
+    held = '{default: 0};
     exp_p.delete();
     exp_np.delete();
     exp_cpl.delete();
@@ -853,9 +918,21 @@ module tb_tl_rx;
     if (exp_np.size() != 0) fail($sformatf("%0d NP messages not delivered", exp_np.size()));
     if (exp_cpl.size() != 0) fail($sformatf("%0d completions not delivered", exp_cpl.size()));
     if (count_overdraw != 0) fail($sformatf("%0d overdraws with credits respected", count_overdraw));
-    if (12'(freed_count[0]) != own_freed.p_hdr || 12'(freed_count[1]) != own_freed.p_data
-        || 12'(freed_count[2]) != own_freed.np_hdr || 12'(freed_count[3]) != own_freed.np_data) begin
+    if (freed_exact && (12'(freed_count[0]) != own_freed.p_hdr
+        || 12'(freed_count[1]) != own_freed.p_data || 12'(freed_count[2]) != own_freed.np_hdr
+        || 12'(freed_count[3]) != own_freed.np_data)) begin
       fail($sformatf("own_freed %p, completer took %p", own_freed, freed_count));
+    end
+
+    // The peer's view of the credits, grant plus freed minus used, matches
+    // the free entries, so no entry is counted twice or never
+    for (int index = 0; index < 4; index++) begin
+      if (grant_of(index) + credit_freed[index] - credit_used[index]
+          != capacity_of(index) - held[index]) begin
+        fail($sformatf("credit %0d: grant %0d + freed %0d - used %0d, but %0d of %0d free", index,
+                       grant_of(index), credit_freed[index], credit_used[index],
+                       capacity_of(index) - held[index], capacity_of(index)));
+      end
     end
     if (count_peer_freed != exp_credit) begin
       fail($sformatf("%0d peer_freed pulses, %0d credit updates in session", count_peer_freed,
@@ -929,31 +1006,9 @@ module tb_tl_rx;
     if (latency_max > 2) fail($sformatf("latency %0d above 2 cycles", latency_max));
   endtask
 
-  // Section 8.1 step by step
-  task automatic test_session();
+  // Messages that a session that is down drops
+  task automatic send_outside_session();
     msg_t msg;
-    bring_up();
-    if (count_start != 1) fail("no session start event");
-
-    // Peer restart while up: end, then a reply
-    send_init(1'b0);
-    wait_quiet();
-    if (count_end != 1) fail("no session end on the peer's restart");
-    model_session_end();
-    expect_init(1'b1, 40);
-    expect_state(1'b1, 1'b1, 1'b1);
-    model_session = 1'b1;
-    random_traffic(200, 0);
-    wait_quiet();
-
-    // Reply while up: end, both flags clear, a new init with REPLY 0
-    send_init(1'b1);
-    wait_quiet();
-    model_session_end();
-    expect_init(1'b0, 40);
-    expect_state(1'b0, 1'b1, 1'b0);
-
-    // Requests, completions and credit updates outside a session
     msg = new_msg(MSG_NP_RD, 1);
     msg.slots[0] = make_hdr(MSG_NP_RD, 1, 3, 0, 0, 1'b0, 3'd2, 2'd1);
     send(msg, 1'b0);
@@ -967,16 +1022,22 @@ module tb_tl_rx;
     msg = new_msg(MSG_CREDIT, 1);
     msg.slots[0] = make_hdr(MSG_CREDIT, 1, 0, 0, 0, 1'b0, 3'd0, 2'd0);
     send(msg, 1'b0);
-    wait_quiet();
+  endtask
 
-    // A reply while down brings the session up
-    send_init(1'b1);
-    wait_quiet();
-    expect_state(1'b1, 1'b1, 1'b1);
-    model_session = 1'b1;
-    expect_no_init(20);
+  // Section 8.1 step by step
+  task automatic test_session();
+    // Quiet time: everything dropped, the peer's init too, nothing sent
+    send_outside_session();
+    send_init(1'b0);
+    wait_cycles(200);
+    expect_state(1'b0, 1'b0, 1'b0);
+    if (count_peer_cap != 0) fail("peer init taken during the quiet time");
+    if (init_requests != 0) fail("init requested during the quiet time");
+    bring_up();
+    if (count_start != 1) fail("no session start event");
 
-    // Link down: end, nothing sent until the link is back
+    // Simultaneous start: both open, each answers the other, and the late
+    // answer is ignored
     @(negedge clk);
     link_up = 1'b0;
     wait_quiet();
@@ -985,7 +1046,57 @@ module tb_tl_rx;
     expect_no_init(60);
     @(negedge clk);
     link_up = 1'b1;
-    bring_up();
+    expect_init(1'b0, 40);
+    send_init(1'b0);
+    expect_init(1'b1, 40, 1'b0);
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
+    send_init(1'b1);
+    wait_quiet();
+    expect_state(1'b1, 1'b1, 1'b1);
+    expect_no_init(20);
+    if (count_end != 1 || count_peer_cap != 2) begin
+      fail($sformatf("late answer not ignored: %0d ends, %0d peer_cap pulses", count_end,
+                     count_peer_cap));
+    end
+    random_traffic(200, 0);
+    wait_quiet();
+
+    // Peer restart while up: end, then an answer that opens a new grant
+    send_init(1'b0);
+    wait_quiet();
+    if (count_end != 2) fail("no session end on the peer's restart");
+    model_session_end();
+    expect_init(1'b1, 40);
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
+    random_traffic(200, 0);
+    wait_quiet();
+
+    // Answer while up: ignored
+    send_init(1'b1);
+    wait_quiet();
+    expect_state(1'b1, 1'b1, 1'b1);
+    expect_no_init(20);
+    if (count_end != 2) fail("answer while up ended the session");
+
+    // Requests, completions and credit updates outside a session, then the
+    // peer's answer brings the session up without an answer back
+    @(negedge clk);
+    link_up = 1'b0;
+    wait_quiet();
+    model_session_end();
+    @(negedge clk);
+    link_up = 1'b1;
+    expect_init(1'b0, 40);
+    expect_state(1'b0, 1'b1, 1'b0);
+    send_outside_session();
+    wait_quiet();
+    send_init(1'b1);
+    wait_quiet();
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
+    expect_no_init(20);
 
     // Enable cleared and set again, the peer's init kept
     @(negedge clk);
@@ -1007,7 +1118,7 @@ module tb_tl_rx;
   endtask
 
   // Session end with queues held: whole posted writes stay, the rest goes,
-  // and init waits for the manager port
+  // and the answer goes at once with the free entries as its grant
   task automatic test_drain();
     msg_t msg;
     int kept;
@@ -1019,11 +1130,13 @@ module tb_tl_rx;
       msg.slots[0] = make_hdr(MSG_NP_RD, 1, index, 0, 0, 1'b0, 3'd2, 2'd1);
       send(msg, 1'b1);
     end
-    open_write[0] = 0;
-    do begin
-      msg = write_chunk(0);
-      send(msg, 1'b1);
-    end while (open_write[0] != 0);
+    for (int index = 0; index < 6; index++) begin
+      open_write[0] = 0;
+      do begin
+        msg = write_chunk(0);
+        send(msg, 1'b1);
+      end while (open_write[0] != 0);
+    end
     open_write[1] = 0;
     do begin
       msg = write_chunk(1);
@@ -1038,25 +1151,39 @@ module tb_tl_rx;
     send(msg, 1'b1);
     wait_stream();
     mgr_idle = 1'b0;
+
+    // The completer takes P beats at random around the init
+    p_ready_pct = 50;
+    freed_exact = 1'b0;
     send_init(1'b0);
     wait_stream();
     model_session_end();
 
     // The NP read offered before the end still goes, the rest of NP is dropped
     kept = exp_np.size();
-    while (exp_np.size() > 1) void'(exp_np.pop_back());
-    expect_no_init(50);
+    while (exp_np.size() > 1) begin
+      msg = exp_np.pop_back();
+      held[2]--;
+      held[3] -= msg.nslots - 1;
+    end
+    expect_init(1'b1, 40);
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
     if (!draining) fail("DRAINING clear while the queues hold requests");
+    if (last_grant.p_hdr >= RX_P_HDR || last_grant.p_data >= RX_P_DATA) begin
+      fail($sformatf("grant %p with posted writes still queued", last_grant));
+    end
     p_ready_pct = 100;
     np_ready_pct = 100;
     wait_stream();
     wait_cycles(20);
     if (p_valid || np_valid) fail("receive queues not drained");
     if (kept < 2) fail("drain test queued too little");
-    expect_no_init(30);
+    if (!draining) fail("DRAINING clear while the manager port is busy");
     mgr_idle = 1'b1;
-    expect_init(1'b1, 40);
-    if (draining) fail("DRAINING set after the init request");
+    wait_cycles(5);
+    if (draining) fail("DRAINING set with the queues empty and the manager port idle");
+    random_traffic(200, 0);
     final_checks(1'b1);
   endtask
 
@@ -1088,7 +1215,9 @@ module tb_tl_rx;
     final_checks(1'b1);
   endtask
 
-  // Reset in mid-traffic with a beat waiting in the first cycle after reset
+  // Reset in mid-traffic just after the peer's init, with the peer's init
+  // also waiting in the first cycle after reset. Both are lost, so this end
+  // opens and the peer answers.
   task automatic test_reset();
     bring_up();
     fork
@@ -1096,6 +1225,9 @@ module tb_tl_rx;
     join_none
     wait_cycles(rnd(300, 600));
     disable fork;
+    wait_stream();
+    send_init(1'b0);
+    while (count_peer_cap == 1) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b0;
     stream_q.delete();
@@ -1123,6 +1255,8 @@ module tb_tl_rx;
     own_freed_last = '0;
     model_p_count = '0;
     freed_count = '{default: 0};
+    init_checked = init_requests;
+    count_peer_cap = 0;
     rst_n = 1'b1;
     release_cycle = longint'(cycle);
 
@@ -1132,9 +1266,9 @@ module tb_tl_rx;
     if (!tready) fail("rx_axis_tready still low after the first edge after reset");
     @(negedge clk);
     if (beat_pending) fail("beat offered in the first cycle after reset not taken in the second");
-    expect_init(1'b1, 40);
-    expect_state(1'b1, 1'b1, 1'b1);
-    model_session = 1'b1;
+    wait_cycles(20);
+    if (count_peer_cap != 0 || init_received) fail("init taken in the quiet time");
+    bring_up();
     random_traffic(n_msgs / 2, 5);
     final_checks(1'b0);
   endtask
@@ -1142,6 +1276,7 @@ module tb_tl_rx;
   // Peer's init while disabled, then kept across the enable, and an init
   // request made stale by an enable edge before the transmitter answers it
   task automatic test_enable();
+    wait_cycles(QUIET_CYCLES);
     expect_no_init(60);
     expect_state(1'b0, 1'b0, 1'b0);
     send_init(1'b0);
@@ -1260,6 +1395,9 @@ module tb_tl_rx;
     link_up = 1'b1;
     enable = test_name != "rx_enable";
     mgr_idle = 1'b1;
+    freed_exact = 1'b1;
+    last_grant = '0;
+    prev_grant = '0;
     clear_model();
     rst_n = 1'b0;
     do_reset(5);
