@@ -732,7 +732,9 @@ are listed below.
      - Send init with ``REPLY`` equal to ``INIT_RECEIVED``, set ``INIT_SENT``
    * - Init received with ``REPLY`` 0 while the session is down
      - Set ``INIT_RECEIVED``. If ``INIT_SENT`` is already set, answer with an
-       init with ``REPLY`` 1, and the session is up once it is sent
+       init with ``REPLY`` 1. The peer's requests are taken from then on, but
+       this end sends nothing of the session before the answer, and
+       ``STATUS.SESSION_UP`` rises once the answer is sent
    * - Init received with ``REPLY`` 0 while the session is up
      - The peer restarted. End the session and start a new attempt with
        ``INIT_RECEIVED`` set, so the init that follows is the answer

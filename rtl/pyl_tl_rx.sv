@@ -106,6 +106,7 @@ module pyl_tl_rx
   logic                         credit_valid;
   credit_hdr_t                  credit_hdr;
   logic                         session_up;
+  logic                         receive_up;
   logic                         session_end;
   logic                         session_start;
   logic                         parser_busy;
@@ -123,7 +124,7 @@ module pyl_tl_rx
       .rx_axis_tlast_i  (rx_axis_tlast_i),
       .rx_axis_tvalid_i (rx_axis_tvalid_i),
       .rx_axis_tready_o (rx_axis_tready_o),
-      .session_up_i     (session_up),
+      .session_up_i     (receive_up),
       .session_end_i    (session_end),
       .p_wr_count_o     (p_wr_count),
       .p_tail_count_o   (p_tail_count),
@@ -256,6 +257,7 @@ module pyl_tl_rx
       .np_freed_hdr_i    (np_freed_hdr),
       .np_freed_data_i   (np_freed_data),
       .session_up_o      (session_up),
+      .receive_up_o      (receive_up),
       .session_end_o     (session_end),
       .session_start_o   (session_start),
       .init_send_o       (init_send_o),
@@ -284,7 +286,7 @@ module pyl_tl_rx
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `PYL_ASSERT(a_no_request_outside_session, p_head_push || np_head_push |-> session_up)
+  `PYL_ASSERT(a_no_request_outside_session, p_head_push || np_head_push |-> receive_up)
   `PYL_ASSERT(a_ready_low_in_reset_exit, $rose(rst_ni) |-> !rx_axis_tready_o)
   `PYL_ASSERT_KNOWN(a_known, {busy_o, events_o})
 

@@ -32,6 +32,7 @@ module pyl_tl_rx_session
     input logic [  CREDIT_W-1:0] np_freed_data_i,
 
     output logic session_up_o,
+    output logic receive_up_o,
     output logic session_end_o,
     output logic session_start_o,
 
@@ -68,6 +69,7 @@ module pyl_tl_rx_session
   logic init_received_q, init_received_d;
   logic answer_owed_q, answer_owed_d;
   logic session_up_q, session_up_d;
+  logic receive_up_q;
   logic session_end_q;
   logic session_start_q;
   logic pending_q, pending_d;
@@ -174,6 +176,9 @@ module pyl_tl_rx_session
     end
   end
 
+  // Requests of the peer are taken as soon as both inits have crossed, but
+  // this end sends nothing of the session before the answer it owes, so the
+  // peer never sees a request ahead of the init that brings it up
   assign session_up_d = init_sent_d && init_received_d && !answer_owed_d;
 
   // The completer's idle flag is a cycle behind a beat it has just taken, so
@@ -213,6 +218,7 @@ module pyl_tl_rx_session
       init_received_q    <= 1'b0;
       answer_owed_q      <= 1'b0;
       session_up_q       <= 1'b0;
+      receive_up_q       <= 1'b0;
       session_end_q      <= 1'b0;
       session_start_q    <= 1'b0;
       pending_q          <= 1'b0;
@@ -238,6 +244,7 @@ module pyl_tl_rx_session
       init_received_q  <= init_received_d;
       answer_owed_q    <= answer_owed_d;
       session_up_q     <= session_up_d;
+      receive_up_q     <= init_sent_d && init_received_d;
       session_end_q    <= session_up_q && !session_up_d;
       session_start_q  <= !session_up_q && session_up_d;
       pending_q        <= pending_d;
@@ -282,6 +289,7 @@ module pyl_tl_rx_session
   // Outputs
   // ===========================================================================
   assign session_up_o = session_up_q;
+  assign receive_up_o = receive_up_q;
   assign session_end_o = session_end_q;
   assign session_start_o = session_start_q;
   assign init_send_o = init_send_q;

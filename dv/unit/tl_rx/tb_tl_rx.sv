@@ -1450,11 +1450,13 @@ module tb_tl_rx;
     send_init(1'b0);
     wait_stream();
     model_session_end();
-    p_ready_pct = 100;
-    wait_quiet();
     expect_init(1'b1, 40);
     expect_state(1'b1, 1'b1, 1'b1);
     model_session = 1'b1;
+
+    // The whole write of the old session leaves after the init that answers
+    p_ready_pct = 100;
+    wait_quiet();
     p_ready_pct = saved_p_ready;
     check_step("P session end", 0, malformed_before);
     send(rest, 1'b1);
