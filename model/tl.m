@@ -17,7 +17,8 @@ const
   Q_DEPTH    : 2;
   CHAN_DEPTH : 2;
   COUNT_MOD  : 4;
-  ATT_MOD    : 4;
+  QUIET      : 1;
+  KEEP_GRANT : 1;
   DROPS      : 1;
   RESETS     : 1;
   TIMEOUTS   : 1;
@@ -36,7 +37,6 @@ type
   id_t     : 0 .. 1;
   req_t    : 0 .. REQS - 1;
   count_t  : 0 .. COUNT_MOD - 1;
-  att_t    : 0 .. ATT_MOD - 1;
   credit_t : 0 .. CAP;
   ahead_t  : 0 .. 2 * Q_DEPTH;
   fill_t   : 0 .. CHAN_DEPTH;
@@ -46,9 +46,9 @@ type
 
   msg_t : record
     kind    : kind_t;
-    att     : att_t;
-    patt    : att_t;
     reply   : boolean;
+    pgrant  : credit_t;
+    npgrant : credit_t;
     pfreed  : count_t;
     npfreed : count_t;
     op      : op_t;
@@ -105,8 +105,11 @@ type
     up        : boolean;
     sent      : boolean;
     peer_seen : boolean;
-    att       : att_t;
-    peer_att  : att_t;
+    quiet     : boolean;
+    pre_out   : fill_t;
+    old_in    : fill_t;
+    pgrant    : credit_t;
+    npgrant   : credit_t;
     -- transmitter
     txp       : queue_t;
     txnp      : queue_t;
@@ -249,14 +252,18 @@ begin
   return link_up & chan[e].fill < CHAN_DEPTH;
 end;
 
+-- A message sent while a quiet peer's own earlier messages are still on their
+-- way to this end is old for that peer, and so is the answer to the last one
 procedure push(e : end_t; m : msg_t);
 begin
-  chan[e].msg[chan[e].fill] := m;
-  chan[e].msg[chan[e].fill].att := node[e].att;
-  if node[e].peer_seen then
-    chan[e].msg[chan[e].fill].patt := node[e].peer_att;
+  if chan[e].fill = CHAN_DEPTH then
+    error "channel overflow";
   endif;
+  chan[e].msg[chan[e].fill] := m;
   chan[e].fill := chan[e].fill + 1;
+  if node[peer(e)].quiet & node[peer(e)].pre_out > 0 then
+    node[peer(e)].old_in := node[peer(e)].old_in + 1;
+  endif;
 end;
 
 procedure pop(e : end_t);
@@ -386,8 +393,8 @@ begin
   node[e].up        := false;
   node[e].sent      := false;
   node[e].peer_seen := false;
-  node[e].att       := (node[e].att + 1) % ATT_MOD;
-  undefine node[e].peer_att;
+  undefine node[e].pgrant;
+  undefine node[e].npgrant;
 end;
 
 procedure reset_end(e : end_t);
@@ -402,6 +409,46 @@ begin
   undefine node[e].npfreed;
   undefine node[e].preported;
   undefine node[e].npreported;
+
+  -- quiet until the round trip of everything in flight at the reset is over
+  node[e].quiet   := true;
+  node[e].pre_out := chan[e].fill;
+  node[e].old_in  := chan[peer(e)].fill;
+end;
+
+-- =============================================================================
+-- Init
+-- =============================================================================
+-- The grants are those of the free receive entries when the first init of an
+-- attempt is sent, and the running counts start there. An answer in the same
+-- attempt repeats them, because the peer may take either init.
+procedure send_init(e : end_t; reply : boolean);
+var m : msg_t;
+begin
+  if KEEP_GRANT = 0 | !node[e].sent then
+    node[e].pgrant     := CAP - node[e].rp.n;
+    node[e].npgrant    := CAP - node[e].rnp.n;
+    node[e].pfreed     := 0;
+    node[e].npfreed    := 0;
+    node[e].preported  := 0;
+    node[e].npreported := 0;
+  endif;
+  undefine m;
+  m.kind    := M_INIT;
+  m.reply   := reply;
+  m.pgrant  := node[e].pgrant;
+  m.npgrant := node[e].npgrant;
+  push(e, m);
+  node[e].sent := true;
+end;
+
+procedure load_credits(e : end_t; m : msg_t);
+begin
+  node[e].peer_seen := true;
+  node[e].pcredit   := m.pgrant;
+  node[e].npcredit  := m.npgrant;
+  node[e].pseen     := 0;
+  node[e].npseen    := 0;
 end;
 
 -- =============================================================================
@@ -410,44 +457,25 @@ end;
 procedure take_init(e : end_t; m : msg_t);
 begin
   if m.reply then
-    -- a reply to an earlier attempt of this end is ignored, and so is a
-    -- second reply after a start from both ends at once
-    if m.patt != node[e].att then
-      return;
-    endif;
     if node[e].up then
-      if m.att = node[e].peer_att then
-        return;
-      endif;
-      end_session(e);
       return;
     endif;
-    node[e].up := true;
+    load_credits(e, m);
+    node[e].up := node[e].sent;
   else
-    -- every init without the reply bit is answered, also after this end sent
-    -- its own, because the peer may have lost the earlier one in a reset
+    -- answered at once, also after this end sent its own init
     if node[e].up then
       end_session(e);
     endif;
-    node[e].sent := false;
+    load_credits(e, m);
+    send_init(e, true);
+    node[e].up := true;
   endif;
-  node[e].peer_seen := true;
-  node[e].peer_att  := m.att;
-  node[e].pcredit   := CAP;
-  node[e].npcredit  := CAP;
-  node[e].pseen     := 0;
-  node[e].npseen    := 0;
-end;
-
-function current(e : end_t; m : msg_t) : boolean;
-begin
-  return node[e].peer_seen & m.att = node[e].peer_att
-    & !isundefined(m.patt) & m.patt = node[e].att;
 end;
 
 procedure take_credit(e : end_t; m : msg_t);
 begin
-  if !current(e, m) then
+  if !node[e].up then
     return;
   endif;
   if node[e].pcredit + count_diff(m.pfreed, node[e].pseen) > CAP
@@ -463,7 +491,7 @@ end;
 procedure take_request(e : end_t; m : msg_t);
 var x : entry_t;
 begin
-  if !node[e].up | !current(e, m) then
+  if !node[e].up then
     if m.kind = M_P then lost := true; endif;
     return;
   endif;
@@ -491,7 +519,7 @@ end;
 procedure take_completion(e : end_t; m : msg_t);
 var t : tag_t;
 begin
-  if !node[e].up | !current(e, m) then
+  if !node[e].up then
     return;
   endif;
   t := m.tag;
@@ -522,7 +550,9 @@ begin
     node[e].up        := false;
     node[e].sent      := false;
     node[e].peer_seen := false;
-    node[e].att       := 0;
+    node[e].quiet     := true;
+    node[e].pre_out   := 0;
+    node[e].old_in    := 0;
     q_clear(node[e].txp);
     q_clear(node[e].txnp);
     q_clear(node[e].txcpl);
@@ -637,27 +667,6 @@ ruleset e : end_t do
   ---------------------------------------------------------------------------
   -- Transmitter (any eligible class, which covers the round robin)
   ---------------------------------------------------------------------------
-  rule "send init"
-    can_send(e) & !node[e].up & !node[e].sent
-    & node[e].rp.n = 0 & node[e].rnp.n = 0 & node[e].wq.n = 0
-    & !node[e].rd[0].valid & !node[e].rd[1].valid
-  ==>
-  var m : msg_t;
-  begin
-    undefine m;
-    m.kind  := M_INIT;
-    m.reply := node[e].peer_seen;
-    push(e, m);
-    node[e].sent       := true;
-    node[e].pfreed     := 0;
-    node[e].npfreed    := 0;
-    node[e].preported  := 0;
-    node[e].npreported := 0;
-    if node[e].peer_seen then
-      node[e].up := true;
-    endif;
-  end;
-
   rule "send credit update"
     can_send(e) & node[e].up
     & (node[e].pfreed != node[e].preported | node[e].npfreed != node[e].npreported)
@@ -728,20 +737,47 @@ ruleset e : end_t do
   ---------------------------------------------------------------------------
   -- Receiver
   ---------------------------------------------------------------------------
+  -- an opening init waits for room for its answer
   rule "receive"
     chan[peer(e)].fill > 0
+    & (node[e].quiet | chan[e].fill < CHAN_DEPTH
+       | chan[peer(e)].msg[0].kind != M_INIT | chan[peer(e)].msg[0].reply)
   ==>
   var m : msg_t;
   begin
     m := chan[peer(e)].msg[0];
     pop(peer(e));
-    switch m.kind
-    case M_INIT:   take_init(e, m);
-    case M_CREDIT: take_credit(e, m);
-    case M_P:      take_request(e, m);
-    case M_NP:     take_request(e, m);
-    case M_CPL:    take_completion(e, m);
-    endswitch;
+    if node[e].quiet then
+      if node[e].old_in > 0 then
+        node[e].old_in := node[e].old_in - 1;
+      endif;
+      if m.kind = M_P then lost := true; endif;
+    else
+      switch m.kind
+      case M_INIT:   take_init(e, m);
+      case M_CREDIT: take_credit(e, m);
+      case M_P:      take_request(e, m);
+      case M_NP:     take_request(e, m);
+      case M_CPL:    take_completion(e, m);
+      endswitch;
+    endif;
+    if node[peer(e)].pre_out > 0 then
+      node[peer(e)].pre_out := node[peer(e)].pre_out - 1;
+    endif;
+  end;
+
+  ---------------------------------------------------------------------------
+  -- Quiet time after a reset, then the opening init at once
+  ---------------------------------------------------------------------------
+  rule "quiet end"
+    node[e].quiet & link_up & chan[e].fill < CHAN_DEPTH
+    & (QUIET = 0 | (node[e].pre_out = 0 & node[e].old_in = 0))
+  ==>
+  begin
+    node[e].quiet   := false;
+    node[e].pre_out := 0;
+    node[e].old_in  := 0;
+    send_init(e, false);
   end;
 
   ---------------------------------------------------------------------------
@@ -865,6 +901,11 @@ rule "link rise"
 ==>
 begin
   link_up := true;
+  for e : end_t do
+    if !node[e].quiet then
+      send_init(e, false);
+    endif;
+  endfor;
 end;
 
 -- =============================================================================
