@@ -345,8 +345,6 @@ word read as 0 is old. The sizes are given in the table below.
      - 1 outstanding per ID
    * - Running credit counts
      - modulo 4
-   * - Attempt numbers
-     - modulo 4
    * - Channel
      - 2 messages each way
    * - Events per run
@@ -361,6 +359,32 @@ issue order and a stamp is counted down by each posted write response. The
 transmitter may send any eligible class, which contains the round robin of the
 design. Credit updates carry running freed counts and are sent at any time
 after an entry was freed. Fields that are idle in a state are undefined.
+
+Sessions follow the Poissy-LL Transaction Layer Specification (sections 8.1 to
+8.3). Messages carry no session or attempt number. A new attempt sends its
+init in the same step, and an init with ``REPLY`` 0 is answered in the step
+that receives it, so an end sends nothing between the two. The receive of
+such an init waits while the channel back has no room. The init carries the
+P and NP grants, which are the free entries of the receive queues when the
+first init of the attempt is sent, and the running counts of the sender start
+at 0 with that first init (rule 2 of section 7.6).
+
+The quiet time after a reset has no length in the model. The reset end drops
+every message it receives, and it leaves the quiet time only when two sets of
+messages have reached it:
+
+- every message that it sent before the reset has reached the peer;
+- every message that the peer sent before it received the last of those, and
+  the answer to that last one, has reached the reset end.
+
+This stands for a ``QUIET_CYCLES`` above one round trip of the transport plus
+the few cycles an answer takes, and it assumes that the transport delivers
+every message within that time while ``link_up`` stays high. At the start both
+ends are quiet with empty channels, so either may send its init first.
+
+The constants ``QUIET`` and ``KEEP_GRANT`` are 1 in ``make model-tl``. Set to
+0, they remove the quiet time and rule 2 of section 7.6, and section 7.6 gives
+the counterexample that each then yields.
 
 7.2 Properties
 --------------
@@ -400,7 +424,7 @@ The properties checked by the transaction layer model are listed below.
 
 The model is run by ``make model-tl`` with the flags of section 3. The figures
 below were measured on the 8-thread build host while other builds loaded it.
-Compiling the verifier takes about three minutes of this.
+Compiling the verifier takes about six minutes of this.
 
 .. list-table::
    :header-rows: 1
@@ -411,26 +435,30 @@ Compiling the verifier takes about three minutes of this.
      - Check time
      - Result
    * - tl, sizes of section 7.1
-     - 5,997,680
-     - 120 s
+     - 2,576,524
+     - 30 to 53 s
      - No error
 
 7.4 What the model leaves out
 -----------------------------
 
-- Progress as a liveness property. At the size above, rumur's liveness pass
-  over about 6 million states did not finish within the 300 s limit, so
-  progress rests on the deadlock check alone, which does not exclude a
-  livelock.
-- Two events in one run. With a drop and a reset in one run the model passed
-  15 million states without an error and was stopped at the limit.
+- Progress as a liveness property, which was not run. Progress rests on the
+  deadlock check alone, which does not exclude a livelock.
+- Two events in one run, so a second reset or a link drop during the quiet
+  time of a reset.
+- The length of ``QUIET_CYCLES`` and the delivery bound of the transport.
+  The quiet time is the untimed condition of section 7.1, and a transport
+  slower than it is not checked.
+- ``CTRL.ENABLE``. Its edges, and an init kept in ``INIT_RECEIVED`` across
+  them, are not modelled.
 - A read of FLAG by A before its read of DATA. A reads DATA only, which checks
   that a read sees every earlier posted write of its requester.
 - Non-posted writes, the relaxed bit, writes of more than one chunk, data
   credits, and the rules that decide when a credit update is sent (a quarter
   of a class, or a bound of cycles). Writes and reads meet on one write queue
   and one read table at the completer, which is where ordering is decided.
-- Wrap of the attempt number. With one event per run it never wraps.
+  A write still being issued from the NP queue at a session end is therefore
+  not modelled, and the NP grant of every init is the full capacity.
 - Time. The completion timer fires at any time, once per run.
 
 7.5 Decisions of the model
@@ -451,41 +479,51 @@ The decisions below were taken where the protocol left a choice open.
 4. Completions are returned to the subordinate port in arrival order within an
    ID.
 5. A posted write that is lost in the channel, or dropped at a receiver
-   outside a session, voids the producer-consumer checks for the rest of the
-   run. The rule that posted writes stay queued across a session end lets a
-   later write (FLAG) arrive in the next session after an earlier write (DATA)
-   was lost in the channel, so loss of a posted write also breaks the ordering
-   of the writes after it. Software must treat the lost posted write counter
-   as a data loss.
+   outside a session or in its quiet time, voids the producer-consumer checks
+   for the rest of the run. The rule that posted writes stay queued across a
+   session end lets a later write (FLAG) arrive in the next session after an
+   earlier write (DATA) was lost in the channel, so loss of a posted write also
+   breaks the ordering of the writes after it. Software must treat the lost
+   posted write counter as a data loss.
+6. An end counts as up for its receiver from the step in which it answers an
+   opening init, because the answer is the next message it sends.
 
 7.6 Rules the model requires
 ----------------------------
 
-The rules below were needed for the model to pass, and each replaces or adds
-to a session or timer rule of the transaction-layer plan.
+The model passes with the session rules of the Poissy-LL Transaction Layer
+Specification (section 8.1) and the two rules below. Rule 1 adds to the
+completion timer rule, and rule 2 settles which grants an init carries when
+an end sends two in one attempt.
 
 1. The completion timer of a request is answered only after every older
    request of its ID has been answered. A younger request whose timer expires
    first holds its ``SLVERR``.
-2. Every init without the reply bit is answered with an init with the reply
-   bit, even by an end that has already sent its own init in this attempt.
-   An end goes up when it sends such a reply, or when it receives a reply to
-   its current attempt.
-3. Every message carries the sender's attempt number, and every message but an
-   init without the reply bit also carries the peer attempt that the sender has
-   paired with. An attempt number grows with each attempt (reset, link rise,
-   session end). A reply init whose peer attempt is not the receiver's current
-   one is ignored. A credit update, request or completion whose pair of
-   attempts is not the receiver's current pair is dropped.
-4. A reply init received while up from the peer attempt already paired with
-   is ignored, because both ends may start at once and answer each other. A
-   reply init to the current attempt from another peer attempt ends the
-   session and starts a new attempt with ``peer_seen`` clear.
+2. Every init of one attempt carries the grants of the first, and the running
+   counts start at 0 with the first init only. An answer sent after the end's
+   own init therefore repeats its grants and keeps its counts.
+
+Without rule 2, with every init sent with the grants free at that moment and
+the running counts restarted, the model loses a P credit (``KEEP_GRANT`` 0).
+A posted write of A waits in the receive P queue of B when the link drops.
+After the link rises both ends send their opening init, and B grants one P
+credit. B issues the write, then receives the init of A and answers it with
+two P credits and its counts back at 0. A went up on the first init of B and
+ignores the answer, so it holds one P credit for good.
+
+Without the quiet time (``QUIET`` 0) the model overdraws a P credit. B sends
+its opening init and is reset before it arrives, then sends a second one at
+once. A answers the first, and B takes the opening init of A, which crossed
+its first one, as the start of its session. A posted write of A reaches B in
+that session and waits in its receive P queue. The second init of B then ends
+the session of A, whose answer B ignores because it is up, so A holds the full
+two P credits while one entry is taken.
 
 7.7 Counterexamples and directed tests
 --------------------------------------
 
-Each counterexample the model found is listed below as a directed test for the
+Each counterexample that the model found, with the session rules as first
+written or with the present ones, is listed below as a directed test for the
 transaction-layer bench.
 
 .. list-table::
@@ -500,18 +538,43 @@ transaction-layer bench.
        completion timer of the second read expires before that of the first
      - The ``SLVERR`` of the second read is returned only after the response
        of the first. Without rule 1 it is returned first.
+   * - Opening inits cross
+     - Both ends leave reset together and send init with ``REPLY`` 0
+     - Each end answers the init of the other with ``REPLY`` 1 and goes up.
+       Each ignores the answer that follows. Both hold the full credits, and
+       a read from each end completes.
+   * - Answer after the own init
+     - A posted write of A waits in the receive P queue of B (``TREADY`` of
+       the manager port low) when ``link_up_i`` falls. Raise ``link_up_i`` at
+       both ends together and release the write at B after B sent its init
+       and before the init of A arrives
+     - The answer of B carries the grants of its first init (one P credit),
+       and its next credit update returns the freed credit. A ends with the
+       full P credits. Without rule 2, A stays one P credit short.
    * - Reply to an init sent before a reset
-     - Both ends leave reset. A sends init, is reset before the answer arrives,
-       and sends init again. B answers the first init, goes up and sends a
-       read to A
-     - A ignores the answer to its first init and drops the read of B. B sees
-       the second init of A, restarts and answers it, both come up, and no
-       credit update or completion of the first pairing is taken after that.
-       Without rule 3, A goes up on the old answer, and its credit update
-       reaches B after B restarted, which overdraws the credit of B, and a
-       completion of the read can be taken for a new read on the same tag.
+     - Both ends leave reset. A sends init, is reset before the answer
+       arrives, and sends init again after its quiet time. B answers the
+       first init, goes up and sends a read to A
+     - A drops the answer to its first init and the read of B during the
+       quiet time. B sees the second init of A, ends its session and answers
+       it, both come up, and A takes no credit update or completion that B
+       sent before. Without the quiet time, A goes up on the old answer and
+       ignores the answer to its second init, so the two ends keep sessions
+       that disagree.
+   * - Reset during crossing inits
+     - B sends init and is reset before it arrives. A sends init and answers
+       the first init of B. A posted write of A follows
+     - B drops the init of A, the answer and the write during its quiet time,
+       and the write is counted in ``P_LOST`` at A once its session ends. The
+       second init of B ends the session of A, both come up on it, and the
+       credits of both ends are full once idle. Without the quiet time, B
+       goes up on the init of A and keeps the write, while A restarts with
+       the full P credits, so a later write of A can overdraw the P queue of
+       B (``OVERDRAW`` at B).
    * - Reset after receiving the peer init
      - Link up. A sends init. B receives it, is reset, and sends its own init
-     - A answers the init of B with an init with the reply bit, and both come
-       up. Without rule 2, A goes up on the init of B without answering, and B
-       waits for an init that never comes.
+       after its quiet time
+     - A answers the init of B with ``REPLY`` 1, whether A is up or still
+       waiting, and both come up. Before every init with ``REPLY`` 0 was
+       answered, A went up on the init of B without answering, and B waited
+       for an init that never came.
