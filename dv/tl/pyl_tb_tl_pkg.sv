@@ -1,0 +1,925 @@
+// =============================================================================
+// pyl_tb_tl_pkg.sv : Transaction layer reference model and checks
+// =============================================================================
+
+package pyl_tb_tl_pkg;
+
+  import pyl_tl_pkg::*;
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam int unsigned SIDES        = 2;
+  localparam int unsigned SIDE_A       = 0;
+  localparam int unsigned SIDE_B       = 1;
+  localparam int unsigned MAX_REPORTED = 40;
+  localparam int unsigned PAGE_BYTES   = 4096;
+  localparam int unsigned BUS_BYTES    = 64;
+
+  // Address map of both memory models
+  localparam longint unsigned MEM_BASE    = 64'h0000_1000_0000;
+  localparam longint unsigned SLVERR_BASE = 64'h0000_2000_0000;
+  localparam longint unsigned DECERR_BASE = 64'h0000_3000_0000;
+  localparam longint unsigned DEVICE_BASE = 64'h0000_4000_0000;
+  localparam longint unsigned HANG_BASE   = 64'h0000_5000_0000;
+  localparam longint unsigned SLOW_BASE   = 64'h0000_6000_0000;
+  localparam int unsigned     MEM_PAGES   = 512;
+  localparam int unsigned     SMALL_PAGES = 64;
+
+  typedef enum int {
+    REGION_MEM,
+    REGION_SLVERR,
+    REGION_DECERR,
+    REGION_DEVICE,
+    REGION_HANG,
+    REGION_SLOW,
+    REGION_NONE
+  } region_e;
+
+  // Expected outcome class of a transaction, fixed at its request handshake
+  typedef enum int {
+    MODE_UP,
+    MODE_DOWN,
+    MODE_EITHER
+  } mode_e;
+
+  // ===========================================================================
+  // Transaction record
+  // ===========================================================================
+  typedef struct {
+    int unsigned     side;
+    bit              write;
+    int unsigned     id;
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     size;
+    int unsigned     burst;
+    int unsigned     cache;
+    int unsigned     prot;
+    int unsigned     qos;
+    bit              relaxed;
+    bit              lock;
+    mode_e           mode;
+    bit              late_ok;
+    bit              raw;
+    bit              posted;
+    bit              posted_either;
+    bit              handshaken;
+    bit              responded;
+    bit              abandoned;
+    bit              excused;
+    bit              poisoned;
+    bit              locked;
+    longint          t_submit;
+    longint          t_req;
+    longint          t_resp;
+    longint          t_first_resp;
+    longint          t_far_issue;
+    longint          t_far_done;
+    int unsigned     parts;
+    int unsigned     parts_issued;
+    int unsigned     parts_done;
+    int unsigned     beats_got;
+    int unsigned     wbase;
+    int unsigned     cbase;
+    int unsigned     ccount;
+    logic [1:0]      got_resp;
+    logic [1:0]      far_worst;
+  } txn_t;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  longint          cycle_now;
+  int unsigned     errors;
+  string           first_error;
+
+  txn_t            txns[int];
+  int unsigned     txn_count;
+  logic [511:0]    wdata_store[$];
+  logic [63:0]     wstrb_store[$];
+  longint unsigned chg_key[$];
+  logic [7:0]      chg_old[$];
+  logic [511:0]    rdata_got[longint];
+  logic [1:0]      rresp_got[longint];
+
+  // Memories, keyed by side and address
+  logic [7:0]      far_mem[longint unsigned];
+  logic [7:0]      exp_mem[longint unsigned];
+  logic [7:0]      alt_mem[longint unsigned];
+  bit              wild_mem[longint unsigned];
+
+  // Page locks and pages that an unconfirmed write may still reach
+  int unsigned     page_lock[longint unsigned];
+  bit              page_poison[longint unsigned];
+
+  // Open lists, indices in request order
+  int              issue_pending[SIDES][$];
+  int              posted_open[SIDES][$];
+  int              open_txns[SIDES][$];
+
+  // Non-posted writes outstanding per side and ID
+  int unsigned     np_wr_open[SIDES][int unsigned];
+  bit              np_wr_closed_now[SIDES][int unsigned];
+
+  // Outcome class for new requests, and flags set by the tests
+  mode_e           mode_now[SIDES];
+  bit              late_ok_now[SIDES];
+  bit              raw_now[SIDES];
+  int unsigned     exp_p_failed[SIDES];
+  int unsigned     far_reqs[SIDES];
+  longint unsigned last_activity[SIDES];
+
+  // Knobs read by the models every cycle
+  int unsigned     mgr_rready_pct[SIDES];
+  int unsigned     mgr_bready_pct[SIDES];
+  int unsigned     mgr_valid_pct[SIDES];
+  int unsigned     mem_ready_pct[SIDES];
+  int unsigned     mem_lat_min[SIDES];
+  int unsigned     mem_lat_max[SIDES];
+  int unsigned     mem_slow_lat[SIDES];
+  bit              mem_stall[SIDES];
+  bit              mem_wbuf[SIDES];
+  int unsigned     mem_wbuf_delay[SIDES];
+  int unsigned     mem_interleave_pct[SIDES];
+  int unsigned     mem_rvalid_pct[SIDES];
+
+  // Generator knobs
+  int unsigned     gen_ids;
+  int unsigned     gen_max_len;
+  int unsigned     gen_buf_pct;
+  int unsigned     gen_relaxed_pct;
+  int unsigned     gen_sparse_pct;
+  int unsigned     gen_burst_mask;
+
+  // Device arrival log of the write buffer test
+  int              device_log[SIDES][$];
+
+  // Stream model knobs and requests, per direction (0 is A to B)
+  int unsigned     stream_delay[SIDES];
+  int unsigned     stream_in_ready_pct[SIDES];
+  int unsigned     stream_out_valid_pct[SIDES];
+  bit              stream_repack[SIDES];
+  int              stream_cut_type[SIDES];
+  int unsigned     stream_cuts[SIDES];
+  int unsigned     stream_between_aborts[SIDES];
+  int unsigned     stream_aborts_sent[SIDES];
+  logic [127:0]    stream_inject[SIDES][$];
+  longint unsigned stream_slots_out[SIDES];
+
+  // Message counts and times seen by the monitors, per instance
+  longint unsigned tx_msgs[SIDES];
+  longint unsigned tx_type_msgs[SIDES][16];
+  longint unsigned rx_type_msgs[SIDES][16];
+  longint          tx_start_at[SIDES][16];
+  longint          rx_end_at[SIDES][16];
+  longint          tx_last_msg_at[SIDES];
+  longint unsigned tx_p_data_slots[SIDES];
+  longint unsigned tx_cpl_data_slots[SIDES];
+  bit              ctrl_enable[SIDES];
+
+  // ===========================================================================
+  // Reporting
+  // ===========================================================================
+  function automatic void tl_error(string text);
+    errors++;
+    if (errors == 1) first_error = text;
+    if (errors <= MAX_REPORTED) $display("ERROR cycle %0d: %s", cycle_now, text);
+    if (errors == MAX_REPORTED) $display("ERROR further errors not shown");
+  endfunction
+
+  function automatic longint now();
+    return cycle_now;
+  endfunction
+
+  function automatic void defaults();
+    for (int s = 0; s < SIDES; s++) begin
+      mode_now[s]           = MODE_UP;
+      late_ok_now[s]        = 1'b0;
+      raw_now[s]            = 1'b0;
+      mgr_rready_pct[s]     = 100;
+      mgr_bready_pct[s]     = 100;
+      mgr_valid_pct[s]      = 100;
+      mem_ready_pct[s]      = 100;
+      mem_lat_min[s]        = 2;
+      mem_lat_max[s]        = 2;
+      mem_slow_lat[s]       = 2000;
+      mem_stall[s]          = 1'b0;
+      mem_wbuf[s]           = 1'b0;
+      mem_wbuf_delay[s]     = 0;
+      mem_interleave_pct[s] = 0;
+      mem_rvalid_pct[s]     = 100;
+    end
+    for (int s = 0; s < SIDES; s++) begin
+      ctrl_enable[s]           = 1'b1;
+      stream_delay[s]          = 0;
+      stream_in_ready_pct[s]   = 100;
+      stream_out_valid_pct[s]  = 100;
+      stream_repack[s]         = 1'b0;
+      stream_cut_type[s]       = -1;
+      stream_between_aborts[s] = 0;
+    end
+    gen_ids         = 8;
+    gen_max_len     = 255;
+    gen_buf_pct     = 50;
+    gen_relaxed_pct = 0;
+    gen_sparse_pct  = 30;
+    gen_burst_mask  = 3'b111;
+  endfunction
+
+  // ===========================================================================
+  // Address map
+  // ===========================================================================
+  function automatic region_e region_of(longint unsigned addr);
+    if (addr >= MEM_BASE && addr < MEM_BASE + MEM_PAGES * PAGE_BYTES) return REGION_MEM;
+    if (addr >= SLVERR_BASE && addr < SLVERR_BASE + SMALL_PAGES * PAGE_BYTES) return REGION_SLVERR;
+    if (addr >= DECERR_BASE && addr < DECERR_BASE + SMALL_PAGES * PAGE_BYTES) return REGION_DECERR;
+    if (addr >= DEVICE_BASE && addr < DEVICE_BASE + SMALL_PAGES * PAGE_BYTES) return REGION_DEVICE;
+    if (addr >= HANG_BASE && addr < HANG_BASE + SMALL_PAGES * PAGE_BYTES) return REGION_HANG;
+    if (addr >= SLOW_BASE && addr < SLOW_BASE + SMALL_PAGES * PAGE_BYTES) return REGION_SLOW;
+    return REGION_NONE;
+  endfunction
+
+  // Regions other than these answer DECERR, as an interconnect default target does
+  function automatic logic [1:0] region_resp(region_e region);
+    case (region)
+      REGION_SLVERR: return RESP_SLVERR;
+      REGION_DECERR: return RESP_DECERR;
+      REGION_NONE:   return RESP_DECERR;
+      default:       return RESP_OKAY;
+    endcase
+  endfunction
+
+  function automatic bit region_stores(region_e region);
+    return region inside {REGION_MEM, REGION_DEVICE, REGION_SLOW};
+  endfunction
+
+  function automatic longint unsigned mem_key(int unsigned side, longint unsigned addr);
+    return (longint'(side) << 60) | addr;
+  endfunction
+
+  // Contents of a byte never written
+  function automatic logic [7:0] init_byte(longint unsigned key);
+    logic [63:0] h;
+    h = key * 64'h9E37_79B9_7F4A_7C15;
+    return h[39:32] ^ h[7:0];
+  endfunction
+
+  function automatic logic [7:0] far_byte(int unsigned side, longint unsigned addr);
+    longint unsigned key = mem_key(side, addr);
+    return far_mem.exists(key) ? far_mem[key] : init_byte(key);
+  endfunction
+
+  function automatic logic [7:0] exp_byte(int unsigned side, longint unsigned addr);
+    longint unsigned key = mem_key(side, addr);
+    return exp_mem.exists(key) ? exp_mem[key] : init_byte(key);
+  endfunction
+
+  function automatic bit exp_byte_ok(int unsigned side, longint unsigned addr, logic [7:0] value);
+    longint unsigned key = mem_key(side, addr);
+    if (wild_mem.exists(key)) return 1'b1;
+    if (value === exp_byte(side, addr)) return 1'b1;
+    return alt_mem.exists(key) && alt_mem[key] === value;
+  endfunction
+
+  // ===========================================================================
+  // AXI4 beat addresses
+  // ===========================================================================
+  function automatic longint unsigned beat_addr(longint unsigned addr, int unsigned size,
+                                                int unsigned len, int unsigned burst,
+                                                int unsigned n);
+    longint unsigned bytes   = longint'(1) << size;
+    longint unsigned aligned = addr & ~(bytes - 1);
+    longint unsigned wrap;
+    longint unsigned lower;
+    longint unsigned a;
+    case (burst)
+      BURST_FIXED: return addr;
+      BURST_WRAP: begin
+        wrap  = longint'(len + 1) * bytes;
+        lower = addr & ~(wrap - 1);
+        a     = aligned + longint'(n) * bytes;
+        if (a >= lower + wrap) a = a - wrap;
+        return a;
+      end
+      default: return (n == 0) ? addr : aligned + longint'(n) * bytes;
+    endcase
+  endfunction
+
+  function automatic longint unsigned txn_beat_addr(int idx, int unsigned n);
+    return beat_addr(txns[idx].addr, txns[idx].size, txns[idx].len, txns[idx].burst, n);
+  endfunction
+
+  // Byte lanes that carry valid data in beat n
+  function automatic logic [63:0] beat_lanes(longint unsigned addr, int unsigned size,
+                                             int unsigned len, int unsigned burst,
+                                             int unsigned n);
+    longint unsigned a     = beat_addr(addr, size, len, burst, n);
+    int unsigned     bytes = 1 << size;
+    int unsigned     first = a % BUS_BYTES;
+    int unsigned     last  = (a & ~longint'(bytes - 1)) % BUS_BYTES + bytes - 1;
+    logic [63:0]     lanes = '0;
+    for (int unsigned l = first; l <= last; l++) lanes[l] = 1'b1;
+    return lanes;
+  endfunction
+
+  // Lanes of the whole container, the valid lanes plus those below an unaligned address
+  function automatic logic [63:0] container_lanes(longint unsigned a, int unsigned size);
+    int unsigned bytes = 1 << size;
+    int unsigned first = (a & ~longint'(bytes - 1)) % BUS_BYTES;
+    logic [63:0] lanes = '0;
+    for (int unsigned l = first; l < first + bytes; l++) lanes[l] = 1'b1;
+    return lanes;
+  endfunction
+
+  function automatic logic [63:0] txn_lanes(int idx, int unsigned n);
+    return beat_lanes(txns[idx].addr, txns[idx].size, txns[idx].len, txns[idx].burst, n);
+  endfunction
+
+  // ===========================================================================
+  // Transactions as the far port must issue them
+  // ===========================================================================
+  function automatic int unsigned part_count(int unsigned len, int unsigned burst);
+    if (burst == BURST_INCR && len + 1 > TXN_BEATS) return (len + TXN_BEATS) / TXN_BEATS;
+    return 1;
+  endfunction
+
+  function automatic void part_fields(int idx, int unsigned k, output longint unsigned addr,
+                                      output int unsigned len);
+    int unsigned     beats = txns[idx].len + 1;
+    longint unsigned bytes = longint'(1) << txns[idx].size;
+    if (txns[idx].parts == 1) begin
+      addr = txns[idx].addr;
+      len  = txns[idx].len;
+      return;
+    end
+    len  = ((beats - TXN_BEATS * k) < TXN_BEATS ? (beats - TXN_BEATS * k) : TXN_BEATS) - 1;
+    addr = (k == 0) ? txns[idx].addr
+                    : (txns[idx].addr & ~(bytes - 1)) + longint'(TXN_BEATS * k) * bytes;
+  endfunction
+
+  // ===========================================================================
+  // Creating transactions
+  // ===========================================================================
+  function automatic int new_txn(int unsigned side, bit write, int unsigned id,
+                                 longint unsigned addr, int unsigned len, int unsigned size,
+                                 int unsigned burst, int unsigned cache, bit relaxed = 1'b0,
+                                 bit lock = 1'b0, int unsigned prot = 0, int unsigned qos = 0);
+    txn_t t;
+    int   idx = int'(txn_count);
+    t.late_ok       = 1'b0;
+    t.raw           = 1'b0;
+    t.posted        = 1'b0;
+    t.posted_either = 1'b0;
+    t.handshaken    = 1'b0;
+    t.responded     = 1'b0;
+    t.abandoned     = 1'b0;
+    t.excused       = 1'b0;
+    t.poisoned      = 1'b0;
+    t.locked        = 1'b0;
+    t.t_req         = -1;
+    t.t_resp        = -1;
+    t.parts_issued  = 0;
+    t.parts_done    = 0;
+    t.beats_got     = 0;
+    t.wbase         = 0;
+    t.cbase         = 0;
+    t.ccount        = 0;
+    t.got_resp      = 2'b00;
+    t.side          = side;
+    t.write         = write;
+    t.id            = id;
+    t.addr          = addr;
+    t.len           = len;
+    t.size          = size;
+    t.burst         = burst;
+    t.cache         = cache;
+    t.prot          = prot;
+    t.qos           = qos;
+    t.relaxed       = relaxed;
+    t.lock          = lock;
+    t.mode          = MODE_UP;
+    t.parts         = part_count(len, burst);
+    t.t_submit      = now();
+    t.t_far_issue   = -1;
+    t.t_far_done    = -1;
+    t.t_first_resp  = -1;
+    t.far_worst     = RESP_OKAY;
+    txns[idx]       = t;
+    txn_count++;
+    return idx;
+  endfunction
+
+  // Random data with strobes only on the valid lanes of each beat
+  function automatic void fill_write(int idx, int unsigned sparse_pct, bit full = 1'b0);
+    logic [511:0] data;
+    logic [63:0]  strb;
+    logic [63:0]  lanes;
+    txns[idx].wbase = wdata_store.size();
+    for (int unsigned n = 0; n <= txns[idx].len; n++) begin
+      for (int w = 0; w < 16; w++) data[32*w+:32] = $urandom;
+      lanes = txn_lanes(idx, n);
+      strb  = lanes;
+      if (!full && $urandom_range(99) < sparse_pct) begin
+        strb = lanes & {$urandom, $urandom};
+        if ($urandom_range(9) == 0) strb = '0;
+      end
+      wdata_store.push_back(data);
+      wstrb_store.push_back(strb);
+    end
+  endfunction
+
+  // Fill with one byte value, for flag and data patterns
+  function automatic void fill_value(int idx, logic [7:0] value);
+    txns[idx].wbase = wdata_store.size();
+    for (int unsigned n = 0; n <= txns[idx].len; n++) begin
+      wdata_store.push_back({64{value}});
+      wstrb_store.push_back(txn_lanes(idx, n));
+    end
+  endfunction
+
+  // Expected memory after a write that the far memory stores
+  function automatic void apply_write(int idx);
+    int unsigned     target = 1 - txns[idx].side;
+    longint unsigned a;
+    longint unsigned base;
+    longint unsigned key;
+    logic [511:0]    data;
+    logic [63:0]     strb;
+    txns[idx].cbase  = chg_key.size();
+    txns[idx].ccount = 0;
+    if (!region_stores(region_of(txns[idx].addr))) return;
+    for (int unsigned n = 0; n <= txns[idx].len; n++) begin
+      a    = txn_beat_addr(idx, n);
+      base = a & ~longint'(BUS_BYTES - 1);
+      data = wdata_store[txns[idx].wbase + n];
+      strb = wstrb_store[txns[idx].wbase + n];
+      for (int l = 0; l < 64; l++) begin
+        if (strb[l]) begin
+          key = mem_key(target, base + l);
+          chg_key.push_back(key);
+          chg_old.push_back(exp_byte(target, base + l));
+          exp_mem[key] = data[8*l+:8];
+          if (!page_poison.exists(key >> 12)) begin
+            alt_mem.delete(key);
+            wild_mem.delete(key);
+          end
+          txns[idx].ccount++;
+        end
+      end
+    end
+  endfunction
+
+  // The write may or may not have reached memory
+  function automatic void make_uncertain(int idx);
+    longint unsigned key;
+    if (!txns[idx].write || txns[idx].poisoned) return;
+    txns[idx].poisoned = 1'b1;
+    for (int unsigned c = 0; c < txns[idx].ccount; c++) begin
+      key = chg_key[txns[idx].cbase + c];
+      if (alt_mem.exists(key) && alt_mem[key] !== chg_old[txns[idx].cbase + c]) wild_mem[key] = 1'b1;
+      else alt_mem[key] = chg_old[txns[idx].cbase + c];
+      page_poison[key >> 12] = 1'b1;
+    end
+  endfunction
+
+  // The write was lost on the way, so memory keeps its old bytes
+  function automatic void revert_write(int idx);
+    int unsigned s = txns[idx].side;
+    for (int c = int'(txns[idx].ccount) - 1; c >= 0; c--)
+      exp_mem[chg_key[txns[idx].cbase + c]] = chg_old[txns[idx].cbase + c];
+    txns[idx].excused = 1'b1;
+    foreach (posted_open[s][i]) begin
+      if (posted_open[s][i] == idx) begin
+        posted_open[s].delete(i);
+        break;
+      end
+    end
+    foreach (issue_pending[s][i]) begin
+      if (issue_pending[s][i] == idx) begin
+        issue_pending[s].delete(i);
+        break;
+      end
+    end
+    retire(idx);
+  endfunction
+
+  // ===========================================================================
+  // Page locks
+  // ===========================================================================
+  function automatic longint unsigned page_key(int unsigned target, longint unsigned addr);
+    return mem_key(target, addr) >> 12;
+  endfunction
+
+  function automatic longint unsigned alloc_page(int unsigned target, longint unsigned base,
+                                                 int unsigned pages, bit for_write);
+    longint unsigned key;
+    int unsigned     start = $urandom_range(pages - 1);
+    for (int unsigned i = 0; i < pages; i++) begin
+      key = page_key(target, base + longint'((start + i) % pages) * PAGE_BYTES);
+      if (page_lock.exists(key) && page_lock[key] != 0) continue;
+      if (for_write && page_poison.exists(key)) continue;
+      page_lock[key] = 1;
+      return base + longint'((start + i) % pages) * PAGE_BYTES;
+    end
+    return '1;
+  endfunction
+
+  function automatic void release_page(int idx);
+    longint unsigned key;
+    if (!txns[idx].locked) return;
+    txns[idx].locked = 1'b0;
+    key = page_key(1 - txns[idx].side, txns[idx].addr);
+    if (page_lock.exists(key) && page_lock[key] != 0) page_lock[key]--;
+  endfunction
+
+  function automatic bit txn_finished(int idx);
+    if (txns[idx].abandoned) return 1'b1;
+    if (!txns[idx].responded) return 1'b0;
+    if (txns[idx].excused || txns[idx].mode != MODE_UP) return 1'b1;
+    if (txns[idx].write && (txns[idx].posted || txns[idx].posted_either))
+      return txns[idx].parts_done == txns[idx].parts ||
+             region_of(txns[idx].addr) == REGION_HANG;
+    return 1'b1;
+  endfunction
+
+  function automatic void retire(int idx);
+    if (!txn_finished(idx)) return;
+    release_page(idx);
+    foreach (open_txns[txns[idx].side][i]) begin
+      if (open_txns[txns[idx].side][i] == idx) begin
+        open_txns[txns[idx].side].delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  function automatic int unsigned open_count(int unsigned side);
+    return open_txns[side].size();
+  endfunction
+
+  // ===========================================================================
+  // Request handshake at the subordinate port
+  // ===========================================================================
+  function automatic void on_request(int idx);
+    int unsigned s = txns[idx].side;
+    txns[idx].t_req      = now();
+    txns[idx].handshaken = 1'b1;
+    txns[idx].mode       = mode_now[s];
+    txns[idx].late_ok    = late_ok_now[s];
+    txns[idx].raw        = txns[idx].raw | raw_now[s];
+    last_activity[s]     = now();
+    if (txns[idx].write) begin
+      if (txns[idx].mode != MODE_DOWN) begin
+        if (!np_wr_open[s].exists(txns[idx].id)) np_wr_open[s][txns[idx].id] = 0;
+        txns[idx].posted = txns[idx].cache[0] && np_wr_open[s][txns[idx].id] == 0;
+        if (txns[idx].posted && np_wr_closed_now[s].exists(txns[idx].id)) txns[idx].posted_either = 1'b1;
+        if (!txns[idx].posted) np_wr_open[s][txns[idx].id]++;
+      end
+      if (txns[idx].mode != MODE_DOWN) apply_write(idx);
+      if (txns[idx].mode == MODE_EITHER) make_uncertain(idx);
+    end
+    if (txns[idx].mode == MODE_DOWN) begin
+      txns[idx].parts = 0;
+    end else begin
+      issue_pending[s].push_back(idx);
+      if (txns[idx].write && (txns[idx].posted || txns[idx].posted_either)) posted_open[s].push_back(idx);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Ordering at the far manager port
+  // ===========================================================================
+  function automatic bit is_np(int idx);
+    return !txns[idx].write || (!txns[idx].posted && !txns[idx].posted_either);
+  endfunction
+
+  // An NP request may not be issued ahead of a posted write answered at its requester
+  // before the NP handshake
+  function automatic void check_np_issue(int idx);
+    int unsigned s = txns[idx].side;
+    int          p;
+    if (txns[idx].relaxed || !is_np(idx) || txns[idx].mode != MODE_UP) return;
+    foreach (posted_open[s][i]) begin
+      p = posted_open[s][i];
+      if (txns[p].excused || !txns[p].responded) continue;
+      if (txns[p].t_resp < txns[idx].t_req)
+        tl_error($sformatf("order: %s %0d of side %0d (ID %0h addr %0h) issued at the far port before posted write %0d (addr %0h, BRESP at cycle %0d) has its BRESP there",
+                           txns[idx].write ? "NP write" : "read", idx, s, txns[idx].id,
+                           txns[idx].addr, p, txns[p].addr, txns[p].t_resp));
+    end
+  endfunction
+
+  // A completion may not be returned ahead of a posted write that the far end
+  // answered before it issued the request
+  function automatic void check_cpl_return(int idx);
+    int unsigned f = 1 - txns[idx].side;
+    int          p;
+    if (txns[idx].relaxed || txns[idx].mode != MODE_UP || txns[idx].t_far_issue < 0) return;
+    foreach (posted_open[f][i]) begin
+      p = posted_open[f][i];
+      if (txns[p].excused || !txns[p].responded) continue;
+      if (txns[p].t_resp < txns[idx].t_far_issue)
+        tl_error($sformatf("order: completion of %s %0d of side %0d returned before posted write %0d of side %0d (addr %0h) has its BRESP at this side's manager port",
+                           txns[idx].write ? "write" : "read", idx, txns[idx].side, p, f,
+                           txns[p].addr));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Far manager port, called by the memory model of side mem_side
+  // ===========================================================================
+  function automatic int far_request(int unsigned mem_side, bit write, int unsigned id,
+                                     longint unsigned addr, int unsigned len, int unsigned size,
+                                     int unsigned burst, int unsigned lock, int unsigned cache,
+                                     int unsigned prot, int unsigned qos, int unsigned user);
+    int unsigned     s = 1 - mem_side;
+    int              idx;
+    int              hit = -1;
+    int              pos = -1;
+    longint unsigned part_addr;
+    int unsigned     part_len;
+    far_reqs[mem_side]++;
+    last_activity[mem_side] = now();
+    if (lock != 0) tl_error($sformatf("far %s on side %0d with AxLOCK %0d", write ? "AW" : "AR", mem_side, lock));
+    if (write && id != 0) tl_error($sformatf("far AW on side %0d with AWID %0h, expected 0", mem_side, id));
+
+    foreach (issue_pending[s][i]) begin
+      idx = issue_pending[s][i];
+      if (txns[idx].write != write || txns[idx].parts_issued >= txns[idx].parts) continue;
+      part_fields(idx, txns[idx].parts_issued, part_addr, part_len);
+      if (part_addr != addr || part_len != len || txns[idx].size != size ||
+          txns[idx].burst != burst || txns[idx].cache != cache || txns[idx].prot != prot ||
+          txns[idx].qos != qos || txns[idx].relaxed != user[0]) continue;
+      if (!write && txns[idx].id != id) continue;
+      hit = idx;
+      pos = i;
+      break;
+    end
+    if (hit < 0) begin
+      tl_error($sformatf("far %s on side %0d matches no request: ID %0h addr %0h len %0d size %0d burst %0d cache %0h prot %0h qos %0h user %0d",
+                         write ? "AW" : "AR", mem_side, id, addr, len, size, burst, cache, prot, qos, user));
+      return -1;
+    end
+
+    // Same-ID order and posted order among earlier requests
+    for (int i = 0; i < pos; i++) begin
+      idx = issue_pending[s][i];
+      if (txns[idx].mode != MODE_UP || txns[idx].parts_issued >= txns[idx].parts) continue;
+      if (txns[idx].write != write) continue;
+      if (txns[idx].id == txns[hit].id && !txns[hit].relaxed)
+        tl_error($sformatf("order: %s %0d (ID %0h addr %0h) issued at side %0d before the earlier %0d of the same ID",
+                           write ? "write" : "read", hit, txns[hit].id, addr, mem_side, idx));
+      else if (write && !is_np(hit) && !is_np(idx))
+        tl_error($sformatf("order: posted write %0d issued at side %0d before the earlier posted write %0d",
+                           hit, mem_side, idx));
+    end
+
+    txns[hit].parts_issued++;
+    if (txns[hit].t_far_issue < 0) begin
+      txns[hit].t_far_issue = now();
+      check_np_issue(hit);
+    end
+    if (txns[hit].parts_issued == txns[hit].parts) begin
+      foreach (issue_pending[s][i]) begin
+        if (issue_pending[s][i] == hit) begin
+          issue_pending[s].delete(i);
+          break;
+        end
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic void far_done(int idx, logic [1:0] resp);
+    int unsigned s = txns[idx].side;
+    if (idx < 0) return;
+    txns[idx].parts_done++;
+    if (resp > txns[idx].far_worst) txns[idx].far_worst = resp;
+    if (txns[idx].write && txns[idx].posted && !txns[idx].posted_either && resp != RESP_OKAY)
+      exp_p_failed[1 - s]++;
+    if (txns[idx].parts_done == txns[idx].parts) begin
+      txns[idx].t_far_done = now();
+      foreach (posted_open[s][i]) begin
+        if (posted_open[s][i] == idx) begin
+          posted_open[s].delete(i);
+          break;
+        end
+      end
+      retire(idx);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Responses at the subordinate port
+  // ===========================================================================
+  function automatic string txn_text(int idx);
+    return $sformatf("%s %0d side %0d ID %0h addr %0h len %0d size %0d burst %0d cache %0h%s",
+                     txns[idx].write ? "write" : "read", idx, txns[idx].side, txns[idx].id,
+                     txns[idx].addr, txns[idx].len, txns[idx].size, txns[idx].burst,
+                     txns[idx].cache, txns[idx].relaxed ? " relaxed" : "");
+  endfunction
+
+  function automatic logic [1:0] expected_resp(int idx);
+    region_e region = region_of(txns[idx].addr);
+    if (txns[idx].mode == MODE_DOWN) return RESP_SLVERR;
+    if (region == REGION_HANG) return RESP_SLVERR;
+    if (txns[idx].write && txns[idx].posted) return RESP_OKAY;
+    return region_resp(region);
+  endfunction
+
+  function automatic void check_b(int idx, logic [1:0] resp);
+    logic [1:0] expected = expected_resp(idx);
+    bit         ok       = (resp == expected);
+    if (txns[idx].posted_either && (resp == RESP_OKAY || resp == region_resp(region_of(txns[idx].addr))))
+      ok = 1'b1;
+    if ((txns[idx].mode == MODE_EITHER || txns[idx].late_ok) && resp == RESP_SLVERR) ok = 1'b1;
+    if (!ok) tl_error($sformatf("BRESP %0d, expected %0d, %s", resp, expected, txn_text(idx)));
+    txns[idx].got_resp  = resp;
+    txns[idx].responded = 1'b1;
+    txns[idx].t_resp    = now();
+    if (txns[idx].t_first_resp < 0) txns[idx].t_first_resp = now();
+    last_activity[txns[idx].side] = now();
+    if (resp == RESP_SLVERR && txns[idx].mode != MODE_DOWN) make_uncertain(idx);
+    if (!txns[idx].posted && txns[idx].mode != MODE_DOWN) begin
+      if (np_wr_open[txns[idx].side].exists(txns[idx].id) && np_wr_open[txns[idx].side][txns[idx].id] > 0) begin
+        np_wr_open[txns[idx].side][txns[idx].id]--;
+        np_wr_closed_now[txns[idx].side][txns[idx].id] = 1'b1;
+      end
+    end
+    if (resp == RESP_OKAY && !txns[idx].posted) check_cpl_return(idx);
+    retire(idx);
+  endfunction
+
+  function automatic void check_r(int idx, logic [511:0] data, logic [1:0] resp, bit last);
+    int unsigned     n        = txns[idx].beats_got;
+    int unsigned     target   = 1 - txns[idx].side;
+    logic [1:0]      expected = expected_resp(idx);
+    longint unsigned a;
+    longint unsigned base;
+    logic [63:0]     lanes;
+    bit              data_ok  = 1'b1;
+    bit              resp_ok;
+    int              bad_lane = -1;
+
+    rdata_got[longint'(idx) * 256 + n] = data;
+    rresp_got[longint'(idx) * 256 + n] = resp;
+    if (n == 0) begin
+      txns[idx].t_first_resp = now();
+      if (resp == RESP_OKAY) check_cpl_return(idx);
+    end
+    last_activity[txns[idx].side] = now();
+    if (last != (n == txns[idx].len))
+      tl_error($sformatf("RLAST %0d on beat %0d, %s", last, n, txn_text(idx)));
+
+    resp_ok = (resp == expected);
+    if ((txns[idx].mode == MODE_EITHER || txns[idx].late_ok) && resp == RESP_SLVERR) resp_ok = 1'b1;
+    if (!resp_ok) tl_error($sformatf("RRESP %0d on beat %0d, expected %0d, %s", resp, n, expected, txn_text(idx)));
+
+    // Data of a carried OKAY beat, or zero data of a beat answered for a session end
+    if (resp == RESP_OKAY && !txns[idx].raw) begin
+      a     = txn_beat_addr(idx, n);
+      base  = a & ~longint'(BUS_BYTES - 1);
+      lanes = txn_lanes(idx, n);
+      for (int l = 0; l < 64; l++) begin
+        if (lanes[l] && !exp_byte_ok(target, base + l, data[8*l+:8])) begin
+          data_ok  = 1'b0;
+          if (bad_lane < 0) bad_lane = l;
+        end
+      end
+      if (!data_ok)
+        tl_error($sformatf("RDATA beat %0d lane %0d = %02h, expected %02h, %s", n, bad_lane,
+                           data[8*bad_lane+:8], exp_byte(target, base + bad_lane), txn_text(idx)));
+    end else if (resp == RESP_SLVERR && txns[idx].mode != MODE_UP && !txns[idx].late_ok && data != '0) begin
+      tl_error($sformatf("RDATA of a session-end SLVERR beat %0d not zero, %s", n, txn_text(idx)));
+    end
+
+    txns[idx].beats_got++;
+    if (last || txns[idx].beats_got > txns[idx].len) begin
+      txns[idx].got_resp  = resp;
+      txns[idx].responded = 1'b1;
+      txns[idx].t_resp    = now();
+      retire(idx);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Session events
+  // ===========================================================================
+  // Everything open may or may not complete. Posted writes still in flight are
+  // excused from the ordering checks, because they may be lost.
+  function automatic void session_uncertain(int unsigned side);
+    int idx;
+    foreach (open_txns[side][i]) begin
+      idx = open_txns[side][i];
+      if (txns[idx].mode == MODE_UP) begin
+        txns[idx].mode = MODE_EITHER;
+        make_uncertain(idx);
+      end
+      txns[idx].excused = 1'b1;
+    end
+    foreach (posted_open[side][i]) txns[posted_open[side][i]].excused = 1'b1;
+  endfunction
+
+  // The manager of a reset end loses its outstanding transactions
+  function automatic void abandon(int unsigned side);
+    int idx;
+    int keep[$];
+    foreach (open_txns[side][i]) begin
+      idx = open_txns[side][i];
+      if (txns[idx].handshaken && !txns[idx].responded) begin
+        txns[idx].abandoned = 1'b1;
+        txns[idx].mode      = MODE_EITHER;
+        make_uncertain(idx);
+      end
+    end
+    foreach (open_txns[side][i]) begin
+      idx = open_txns[side][i];
+      if (txn_finished(idx)) release_page(idx);
+      else keep.push_back(idx);
+    end
+    open_txns[side] = keep;
+    np_wr_open[side].delete();
+  endfunction
+
+  // Forget requests that can no longer reach the far port
+  function automatic void clear_pending(int unsigned side);
+    int keep[$];
+    foreach (issue_pending[side][i]) begin
+      if (txns[issue_pending[side][i]].mode == MODE_UP) keep.push_back(issue_pending[side][i]);
+    end
+    issue_pending[side] = keep;
+    keep.delete();
+    foreach (posted_open[side][i]) begin
+      if (!txns[posted_open[side][i]].excused) keep.push_back(posted_open[side][i]);
+    end
+    posted_open[side] = keep;
+  endfunction
+
+  // ===========================================================================
+  // End of test
+  // ===========================================================================
+  function automatic void dump_open();
+    int shown;
+    for (int unsigned s = 0; s < SIDES; s++) begin
+      shown = 0;
+      $display("INFO side %0d: %0d open, %0d waiting for the far port, %0d posted open", s, open_txns[s].size(),
+               issue_pending[s].size(), posted_open[s].size());
+      foreach (open_txns[s][i]) begin
+        if (shown++ >= 12) break;
+        $display("INFO open %s: posted %0d%0d, handshake %0d at %0d, responded %0d, beats %0d, parts issued %0d done %0d of %0d",
+                 txn_text(open_txns[s][i]), txns[open_txns[s][i]].posted, txns[open_txns[s][i]].posted_either,
+                 txns[open_txns[s][i]].handshaken, txns[open_txns[s][i]].t_req,
+                 txns[open_txns[s][i]].responded, txns[open_txns[s][i]].beats_got,
+                 txns[open_txns[s][i]].parts_issued, txns[open_txns[s][i]].parts_done, txns[open_txns[s][i]].parts);
+      end
+    end
+  endfunction
+
+  function automatic void final_checks();
+    int          idx;
+    int unsigned unfinished = 0;
+    longint unsigned key;
+    for (int unsigned s = 0; s < SIDES; s++) begin
+      foreach (open_txns[s][i]) begin
+        idx = open_txns[s][i];
+        if (!txn_finished(idx)) begin
+          unfinished++;
+          if (unfinished <= 5) tl_error($sformatf("unfinished at the end: %s, responded %0d, parts issued %0d done %0d of %0d",
+                                                  txn_text(idx), txns[idx].responded,
+                                                  txns[idx].parts_issued, txns[idx].parts_done,
+                                                  txns[idx].parts));
+        end
+      end
+    end
+    if (unfinished > 5) tl_error($sformatf("%0d transactions unfinished", unfinished));
+
+    // Every request carried in a session issued exactly once per part
+    foreach (txns[i]) begin
+      if (txns[i].mode == MODE_UP && txns[i].responded && !txns[i].excused &&
+          txns[i].parts_issued != txns[i].parts && !(txns[i].late_ok && txns[i].got_resp == RESP_SLVERR) &&
+          region_of(txns[i].addr) != REGION_HANG)
+        tl_error($sformatf("%s issued %0d times at the far port, expected %0d", txn_text(i),
+                           txns[i].parts_issued, txns[i].parts));
+    end
+
+    // Every byte of both memories
+    foreach (far_mem[k]) begin
+      key = k;
+      if (!exp_byte_ok(key >> 60, key & 64'h0FFF_FFFF_FFFF_FFFF, far_mem[k])) begin
+        tl_error($sformatf("memory of side %0d at %0h = %02h, expected %02h", key >> 60,
+                           key & 64'h0FFF_FFFF_FFFF_FFFF, far_mem[k], exp_byte(key >> 60, key & 64'h0FFF_FFFF_FFFF_FFFF)));
+        break;
+      end
+    end
+    foreach (exp_mem[k]) begin
+      key = k;
+      if (!far_mem.exists(key) && !exp_byte_ok(key >> 60, key & 64'h0FFF_FFFF_FFFF_FFFF, init_byte(key))) begin
+        tl_error($sformatf("memory of side %0d at %0h never written, expected %02h", key >> 60,
+                           key & 64'h0FFF_FFFF_FFFF_FFFF, exp_mem[k]));
+        break;
+      end
+    end
+  endfunction
+
+endpackage

@@ -1,0 +1,1187 @@
+// =============================================================================
+// tb_tl_tests.svh : Tests of the transaction layer bench
+// =============================================================================
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+  task automatic apb_write(int unsigned side, logic [11:0] addr, logic [31:0] data);
+    if (side == SIDE_A) u_apb_a.write(addr, data);
+    else u_apb_b.write(addr, data);
+  endtask
+
+  task automatic apb_read(int unsigned side, logic [11:0] addr, output logic [31:0] data);
+    if (side == SIDE_A) u_apb_a.read(addr, data);
+    else u_apb_b.read(addr, data);
+  endtask
+
+  task automatic counter(int unsigned side, int unsigned k, output logic [31:0] value);
+    apb_read(side, REG_COUNTERS + 12'(4 * k), value);
+  endtask
+
+  task automatic expect_counter(int unsigned side, int unsigned k, longint unsigned expected, string name);
+    logic [31:0] value;
+    counter(side, k, value);
+    if (value != 32'(expected)) tl_error($sformatf("side %0d counter %s = %0d, expected %0d", side, name, value, expected));
+  endtask
+
+  // ===========================================================================
+  // Transactions
+  // ===========================================================================
+  function automatic void submit(int idx);
+    if (txns[idx].side == SIDE_A) u_mgr_a.submit(idx);
+    else u_mgr_b.submit(idx);
+  endfunction
+
+  function automatic longint unsigned region_base(region_e region);
+    case (region)
+      REGION_SLVERR: return SLVERR_BASE;
+      REGION_DECERR: return DECERR_BASE;
+      REGION_DEVICE: return DEVICE_BASE;
+      REGION_HANG:   return HANG_BASE;
+      REGION_SLOW:   return SLOW_BASE;
+      default:       return MEM_BASE;
+    endcase
+  endfunction
+
+  function automatic int unsigned region_pages(region_e region);
+    return region == REGION_MEM ? RANDOM_PAGES : SMALL_PAGES;
+  endfunction
+
+  function automatic int unsigned pick_len();
+    int unsigned r = $urandom_range(99);
+    if (r < 55) return $urandom_range(3);
+    if (r < 85) return $urandom_range(15, 4);
+    return $urandom_range(255, 16);
+  endfunction
+
+  function automatic int unsigned pick_cache(bit write);
+    int unsigned buffered[4] = '{4'b0011, 4'b0111, 4'b1111, 4'b0001};
+    int unsigned plain[2]    = '{4'b0000, 4'b0010};
+    if (!write) return $urandom_range(15);
+    if ($urandom_range(99) < gen_buf_pct) return buffered[$urandom_range(3)];
+    return plain[$urandom_range(1)];
+  endfunction
+
+  // Addresses of a burst inside one page; -1 draws a field at random
+  function automatic longint unsigned place(longint unsigned page, int unsigned burst, int unsigned size,
+                                            inout int unsigned len, input bit unaligned);
+    longint unsigned bytes = longint'(1) << size;
+    longint unsigned total;
+    longint unsigned offset;
+    case (burst)
+      BURST_FIXED: begin
+        if (len > 15) len = len % 16;
+        offset = unaligned ? $urandom_range(PAGE_BYTES - 1) : bytes * $urandom_range(PAGE_BYTES / bytes - 1);
+      end
+      BURST_WRAP: begin
+        len    = (len >= 15) ? 15 : (len >= 7) ? 7 : (len >= 3) ? 3 : 1;
+        offset = bytes * $urandom_range(PAGE_BYTES / bytes - 1);
+      end
+      default: begin
+        total = longint'(len + 1) * bytes;
+        if (total > PAGE_BYTES) begin
+          len   = PAGE_BYTES / bytes - 1;
+          total = PAGE_BYTES;
+        end
+        offset = bytes * $urandom_range((PAGE_BYTES - total) / bytes);
+        if (unaligned && size != 0) offset += $urandom_range(bytes - 1);
+      end
+    endcase
+    return page + offset;
+  endfunction
+
+  function automatic int make(int unsigned side, bit write, region_e region, int burst = -1, int size = -1,
+                              int len = -1, int cache = -1, int relaxed = -1, int id = -1,
+                              int unaligned = -1, bit full = 1'b0);
+    longint unsigned page;
+    longint unsigned addr;
+    int unsigned     b;
+    int unsigned     s;
+    int unsigned     l;
+    int              idx;
+    int unsigned     bursts[$];
+    bit              lock;
+
+    page = alloc_page(1 - side, region_base(region), region_pages(region), write);
+    if (page == '1) return -1;
+    for (int k = 0; k < 3; k++) if (gen_burst_mask[k]) bursts.push_back(k);
+    b    = (burst >= 0) ? burst : bursts[$urandom_range(bursts.size() - 1)];
+    s    = (size >= 0) ? size : $urandom_range(6);
+    l    = (len >= 0) ? len : pick_len();
+    if (l > gen_max_len) l = gen_max_len;
+    addr = place(page, b, s, l, (unaligned >= 0) ? unaligned[0] : $urandom_range(3) == 0);
+    lock = (cache < 0 && $urandom_range(99) < 3);
+    idx  = new_txn(side, write, (id >= 0) ? id : $urandom_range(gen_ids - 1), addr, l, s, b,
+                   (cache >= 0) ? cache : pick_cache(write),
+                   (relaxed >= 0) ? relaxed[0] : $urandom_range(99) < gen_relaxed_pct, lock,
+                   $urandom_range(7), $urandom_range(15));
+    txns[idx].locked = 1'b1;
+    if (write) fill_write(idx, full ? 0 : gen_sparse_pct, full);
+    return idx;
+  endfunction
+
+  // A transaction at a given address, outside the page locks
+  function automatic int make_at(int unsigned side, bit write, longint unsigned addr, int unsigned burst,
+                                 int unsigned size, int unsigned len, int unsigned cache, int unsigned id,
+                                 bit relaxed = 1'b0);
+    int idx = new_txn(side, write, id, addr, len, size, burst, cache, relaxed);
+    if (write) fill_write(idx, 0, 1'b1);
+    return idx;
+  endfunction
+
+  // ===========================================================================
+  // Waiting
+  // ===========================================================================
+  function automatic bit quiet();
+    return open_count(SIDE_A) == 0 && open_count(SIDE_B) == 0 && u_mgr_a.queued() == 0 && u_mgr_b.queued() == 0;
+  endfunction
+
+  task automatic wait_quiet(longint unsigned limit);
+    longint unsigned start = now();
+    while (!quiet() && now() - start < limit) @(posedge clk);
+    if (!quiet()) tl_error($sformatf("traffic not finished within %0d cycles: %0d and %0d open, %0d and %0d queued",
+                                     limit, open_count(SIDE_A), open_count(SIDE_B), u_mgr_a.queued(), u_mgr_b.queued()));
+  endtask
+
+  task automatic wait_done(int idx, longint unsigned limit);
+    longint unsigned start = now();
+    while (!txns[idx].responded && now() - start < limit) @(posedge clk);
+    if (!txns[idx].responded) tl_error($sformatf("no response within %0d cycles, %s", limit, txn_text(idx)));
+  endtask
+
+  task automatic wait_session(longint unsigned limit);
+    logic [31:0]     status_a;
+    logic [31:0]     status_b;
+    longint unsigned start = now();
+    do begin
+      apb_read(SIDE_A, REG_STATUS, status_a);
+      apb_read(SIDE_B, REG_STATUS, status_b);
+    end while (!(status_a[ST_SESSION_UP] && status_b[ST_SESSION_UP]) && now() - start < limit);
+    if (!(status_a[ST_SESSION_UP] && status_b[ST_SESSION_UP]))
+      tl_error($sformatf("no session within %0d cycles: STATUS %08h and %08h", limit, status_a, status_b));
+  endtask
+
+  // ===========================================================================
+  // Traffic
+  // ===========================================================================
+  task automatic traffic(int unsigned count, int unsigned max_open, bit use_a, bit use_b, int unsigned err_pct,
+                         int unsigned write_pct);
+    int unsigned issued = 0;
+    int          idx;
+    region_e     region;
+    while (issued < count) begin
+      for (int unsigned side = 0; side < SIDES; side++) begin
+        if ((side == SIDE_A && !use_a) || (side == SIDE_B && !use_b)) continue;
+        if (open_count(side) >= max_open || issued >= count) continue;
+        region = REGION_MEM;
+        if ($urandom_range(99) < err_pct) region = $urandom_range(1) ? REGION_SLVERR : REGION_DECERR;
+        idx = make(side, $urandom_range(99) < write_pct, region);
+        if (idx >= 0) begin
+          submit(idx);
+          issued++;
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Backpressure and latency everywhere
+  function automatic void rough(int unsigned delay);
+    for (int s = 0; s < SIDES; s++) begin
+      mgr_rready_pct[s]       = 70;
+      mgr_bready_pct[s]       = 70;
+      mgr_valid_pct[s]        = 80;
+      mem_ready_pct[s]        = 70;
+      mem_lat_min[s]          = 1;
+      mem_lat_max[s]          = 40;
+      mem_interleave_pct[s]   = 30;
+      mem_rvalid_pct[s]       = 85;
+      stream_delay[s]         = delay;
+      stream_in_ready_pct[s]  = 80;
+      stream_out_valid_pct[s] = 80;
+      stream_repack[s]        = 1'b1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Sessions and resets
+  // ===========================================================================
+  task automatic drop_link(int unsigned cycles);
+    for (int s = 0; s < SIDES; s++) begin
+      mode_now[s] = MODE_EITHER;
+      session_uncertain(s);
+    end
+    @(posedge clk);
+    link_up <= 1'b0;
+    repeat (40) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) mode_now[s] = MODE_DOWN;
+    repeat (cycles) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) mode_now[s] = MODE_EITHER;
+    link_up <= 1'b1;
+    wait_session(20000);
+    repeat (4) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) begin
+      session_uncertain(s);
+      mode_now[s] = MODE_UP;
+    end
+  endtask
+
+  // Reset one end alone; an AR and an APB read start in the first cycle after it
+  task automatic reset_end(int unsigned side, int unsigned cycles, bit uncertain = 1'b1);
+    int          probe;
+    longint      released;
+    logic [31:0] value;
+    if (uncertain) begin
+      session_uncertain(side);
+      session_uncertain(1 - side);
+    end
+    mode_now[1 - side] = MODE_EITHER;
+    @(posedge clk);
+    rst_n[side] <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    mode_now[side] = MODE_DOWN;
+    probe = make(side, 1'b0, REGION_MEM, BURST_INCR, 6, 0);
+    submit(probe);
+    @(posedge clk);
+    rst_n[side] <= 1'b1;
+    released = now();
+    if (side == SIDE_A) u_apb_a.read(REG_ID, value);
+    else u_apb_b.read(REG_ID, value);
+    if (value != ID_VALUE) tl_error($sformatf("side %0d: ID read in the first cycle after reset = %08h", side, value));
+    if ((side == SIDE_A ? u_apb_a.last_waits : u_apb_b.last_waits) != 0)
+      tl_error($sformatf("side %0d: APB transfer set up in the first cycle after reset took wait states", side));
+    wait_done(probe, 2000);
+    if (txns[probe].t_req != released + 2)
+      tl_error($sformatf("side %0d: AR raised in the first cycle after reset accepted %0d cycles after release, expected 2",
+                         side, txns[probe].t_req - released));
+    if (txns[probe].got_resp != RESP_SLVERR)
+      tl_error($sformatf("side %0d: read in the first cycle after reset answered %0d, expected SLVERR", side, txns[probe].got_resp));
+    $display("MEASURE reset_%s_first_ar_accept %0d cycles after release", side == SIDE_A ? "a" : "b",
+             txns[probe].t_req - released);
+    wait_session(20000);
+    repeat (4) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) begin
+      if (uncertain) session_uncertain(s);
+      mode_now[s] = MODE_UP;
+    end
+  endtask
+
+  // ===========================================================================
+  // Start and end
+  // ===========================================================================
+  task automatic start(longint unsigned watchdog);
+    defaults();
+    u_watchdog.set_limit(watchdog);
+    repeat (5) @(posedge clk);
+    rst_n[SIDE_A] <= 1'b1;
+    rst_n[SIDE_B] <= 1'b1;
+    repeat (3) @(posedge clk);
+    link_up <= 1'b1;
+    wait_session(5000);
+  endtask
+
+  task automatic finish_test(bit strict_errors = 1'b1);
+    logic [31:0] value;
+    final_checks();
+    for (int s = 0; s < SIDES; s++) begin
+      expect_counter(s, CNT_OVERDRAW, 0, "OVERDRAW");
+      if (strict_errors) begin
+        expect_counter(s, CNT_MALFORMED, 0, "MALFORMED");
+        expect_counter(s, CNT_UNEXPECTED, 0, "UNEXPECTED");
+      end
+    end
+    verdict_given = 1'b1;
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+    $finish;
+  endtask
+
+  // ===========================================================================
+  // Every burst type, size and alignment in both directions
+  // ===========================================================================
+  task automatic test_burst_types();
+    int idx;
+    int lens[4] = '{0, 1, 7, 15};
+    start(400000);
+    for (int side = 0; side < SIDES; side++) begin
+      for (int burst = 0; burst < 3; burst++) begin
+        for (int size = 0; size < 7; size++) begin
+          for (int v = 0; v < 8; v++) begin
+            while (open_count(side) >= 12) @(posedge clk);
+            idx = make(side, v[0], REGION_MEM, burst, size, (burst == BURST_INCR && v >= 6) ? 16 + $urandom_range(239) : lens[v / 2],
+                       -1, -1, -1, v[1]);
+            if (idx >= 0) submit(idx);
+          end
+        end
+      end
+    end
+    wait_quiet(200000);
+
+    // Exclusive accesses are plain ones answered OKAY
+    for (int side = 0; side < SIDES; side++) begin
+      for (int k = 0; k < 4; k++) begin
+        idx = make(side, k[0], REGION_MEM, BURST_INCR, 3, 1, 4'b0010);
+        txns[idx].lock = 1'b1;
+        submit(idx);
+      end
+    end
+    wait_quiet(20000);
+    traffic(600, 16, 1, 1, 0, 50);
+    wait_quiet(200000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Long mixed traffic in both directions
+  // ===========================================================================
+  task automatic test_mixed_random(int unsigned count, int unsigned delay, int unsigned drops);
+    start(2000000);
+    rough(delay);
+    gen_relaxed_pct = 20;
+    gen_ids         = 16;
+    if (drops == 0) begin
+      traffic(count, 24, 1, 1, 5, 50);
+    end else begin
+      fork
+        traffic(count, 24, 1, 1, 5, 50);
+        begin
+          for (int d = 0; d < drops; d++) begin
+            repeat (3000 + $urandom_range(2000)) @(posedge clk);
+            if (d % 3 == 0) drop_link(100 + $urandom_range(300));
+            else reset_end(d % 3 == 1 ? SIDE_A : SIDE_B, 10 + $urandom_range(20));
+          end
+        end
+      join
+    end
+    wait_quiet(400000);
+    $display("MEASURE mixed_transactions %0d", txn_count);
+    finish_test(drops == 0);
+  endtask
+
+  // ===========================================================================
+  // Credits exhausted by a stalled far memory
+  // ===========================================================================
+  task automatic test_credits_exhausted();
+    int              idx;
+    longint unsigned p_before;
+    longint unsigned np_before;
+    longint unsigned p_stall;
+    longint unsigned np_stall;
+    start(400000);
+    mem_stall[SIDE_B] = 1'b1;
+    p_before  = tx_type_msgs[SIDE_A][MSG_P_WR] + tx_type_msgs[SIDE_A][MSG_P_DATA];
+    np_before = tx_type_msgs[SIDE_A][MSG_NP_RD];
+    for (int k = 0; k < 120; k++) begin
+      idx = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 6, 1, 4'b0011, 0, -1, 0, 1'b1);
+      if (idx >= 0) submit(idx);
+      idx = make(SIDE_A, 1'b0, REGION_MEM, BURST_INCR, 2, 0, 4'b0010, 0, $urandom_range(7), 0);
+      if (idx >= 0 && k < 90) submit(idx);
+    end
+    repeat (3000) @(posedge clk);
+    p_stall  = tx_type_msgs[SIDE_A][MSG_P_WR] + tx_type_msgs[SIDE_A][MSG_P_DATA] - p_before;
+    np_stall = tx_type_msgs[SIDE_A][MSG_NP_RD] - np_before;
+    $display("MEASURE credits_p_messages_during_stall %0d (P queue %0d headers %0d slots)", p_stall, RX_P_HDR, RX_P_DATA);
+    $display("MEASURE credits_np_messages_during_stall %0d (NP queue %0d headers)", np_stall, RX_NP_HDR);
+    if (p_stall > RX_P_HDR || p_stall * 9 > RX_P_DATA + 9)
+      tl_error($sformatf("%0d posted messages of 9 slots sent into a stalled P queue of %0d headers and %0d slots",
+                         p_stall, RX_P_HDR, RX_P_DATA));
+    if (np_stall > RX_NP_HDR) tl_error($sformatf("%0d reads sent into a stalled NP queue of %0d", np_stall, RX_NP_HDR));
+    if (p_stall >= 120) tl_error("the stall did not exhaust the posted credits");
+    mem_stall[SIDE_B] = 1'b0;
+    wait_quiet(100000);
+    traffic(300, 16, 1, 1, 0, 50);
+    wait_quiet(100000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Completion buffer full behind a stalled R channel
+  // ===========================================================================
+  task automatic test_cbuf_full();
+    int              idx;
+    longint unsigned np_before;
+    longint unsigned np_block;
+    start(400000);
+    mgr_rready_pct[SIDE_A] = 0;
+    np_before = tx_type_msgs[SIDE_A][MSG_NP_RD];
+    for (int k = 0; k < 40; k++) begin
+      idx = make(SIDE_A, 1'b0, REGION_MEM, BURST_INCR, 6, 15, 4'b0010, $urandom_range(3), 0);
+      if (idx >= 0) submit(idx);
+    end
+    repeat (3000) @(posedge clk);
+    np_block = tx_type_msgs[SIDE_A][MSG_NP_RD] - np_before;
+    $display("MEASURE cbuf_reads_sent_while_blocked %0d (room for %0d)", np_block, CBUF_SLOTS / 64);
+    if (np_block > CBUF_SLOTS / 64)
+      tl_error($sformatf("%0d reads of 64 slots sent with a completion buffer of %0d slots and R stalled", np_block, CBUF_SLOTS));
+    if (np_block == 0) tl_error("no read sent while R was stalled");
+
+    // Traffic the other way keeps flowing meanwhile
+    traffic(100, 16, 0, 1, 0, 50);
+    mgr_rready_pct[SIDE_A] = 100;
+    wait_quiet(100000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Every tag in use behind a slow far memory
+  // ===========================================================================
+  task automatic test_tags_exhausted();
+    int          idx;
+    logic [31:0] status;
+    int unsigned most = 0;
+    start(400000);
+    mem_lat_min[SIDE_B] = 1500;
+    mem_lat_max[SIDE_B] = 1500;
+    for (int k = 0; k < 100; k++) begin
+      idx = make_at(SIDE_A, 1'b0, MEM_BASE + 64'(PAGE_BYTES) * (RANDOM_PAGES + k % 32) + 64'(64 * (k / 32)),
+                    BURST_INCR, 2, 0, 4'b0010, k % 16);
+      submit(idx);
+    end
+    repeat (600) @(posedge clk);
+    for (int k = 0; k < 20; k++) begin
+      apb_read(SIDE_A, REG_STATUS, status);
+      if (status[15:8] > most) most = status[15:8];
+    end
+    $display("MEASURE tags_used_most %0d of %0d", most, TAGS);
+    if (most != TAGS) tl_error($sformatf("STATUS.TAGS_USED reached %0d with 100 reads waiting, expected %0d", most, TAGS));
+    if (tx_type_msgs[SIDE_A][MSG_NP_RD] > TAGS) tl_error($sformatf("%0d reads sent with %0d tags", tx_type_msgs[SIDE_A][MSG_NP_RD], TAGS));
+    wait_quiet(100000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Session end in mid-traffic, and requests while it is down
+  // ===========================================================================
+  task automatic test_session_drop();
+    int          idx;
+    int          down[$];
+    logic [31:0] ends_a;
+    logic [31:0] ends_b;
+    start(600000);
+    rough(33);
+    fork
+      traffic(1500, 24, 1, 1, 0, 50);
+      begin
+        repeat (2500) @(posedge clk);
+        for (int s = 0; s < SIDES; s++) begin
+          mode_now[s] = MODE_EITHER;
+          session_uncertain(s);
+        end
+        @(posedge clk);
+        link_up <= 1'b0;
+        repeat (40) @(posedge clk);
+        for (int s = 0; s < SIDES; s++) mode_now[s] = MODE_DOWN;
+
+        // Answered at once with SLVERR, nothing sent
+        for (int k = 0; k < 6; k++) begin
+          idx = make(k % 2, k < 3, REGION_MEM, BURST_INCR, 6, 3);
+          submit(idx);
+          down.push_back(idx);
+        end
+        foreach (down[i]) wait_done(down[i], 200);
+        repeat (200) @(posedge clk);
+        for (int s = 0; s < SIDES; s++) mode_now[s] = MODE_EITHER;
+        link_up <= 1'b1;
+        wait_session(20000);
+        repeat (4) @(posedge clk);
+        for (int s = 0; s < SIDES; s++) begin
+          session_uncertain(s);
+          mode_now[s] = MODE_UP;
+        end
+      end
+    join
+    wait_quiet(400000);
+    foreach (down[i]) begin
+      if (txns[down[i]].t_first_resp - txns[down[i]].t_req > 16 + (txns[down[i]].write ? 0 : 0))
+        tl_error($sformatf("request while the session was down answered after %0d cycles, %s",
+                           txns[down[i]].t_first_resp - txns[down[i]].t_req, txn_text(down[i])));
+    end
+    counter(SIDE_A, CNT_SESSION_END, ends_a);
+    counter(SIDE_B, CNT_SESSION_END, ends_b);
+    if (ends_a != 1 || ends_b != 1) tl_error($sformatf("SESSION_END counters %0d and %0d, expected 1", ends_a, ends_b));
+    finish_test(1'b0);
+  endtask
+
+  // ===========================================================================
+  // Reset of one end alone in mid-traffic
+  // ===========================================================================
+  task automatic test_reset_end(int unsigned side);
+    start(600000);
+    rough(33);
+    fork
+      traffic(1500, 24, 1, 1, 0, 50);
+      begin
+        repeat (2500) @(posedge clk);
+        reset_end(side, 20);
+      end
+    join
+    wait_quiet(400000);
+    finish_test(1'b0);
+  endtask
+
+  // ===========================================================================
+  // Completion timer
+  // ===========================================================================
+  task automatic check_timeouts(int list[$], int unsigned timeout, int unsigned bounded);
+    longint took;
+    foreach (list[i]) begin
+      took = txns[list[i]].t_first_resp - txns[list[i]].t_req;
+      if (txns[list[i]].got_resp != RESP_SLVERR || (!txns[list[i]].write && rresp_got[longint'(list[i]) * 256] != RESP_SLVERR))
+        tl_error($sformatf("timed-out request answered %0d, %s", txns[list[i]].got_resp, txn_text(list[i])));
+      if (took < timeout) tl_error($sformatf("answered %0d cycles after its request, before the timeout of %0d, %s", took, timeout, txn_text(list[i])));
+      if (i < bounded && took > 2 * timeout + 16 + LATENCY_LIMIT)
+        tl_error($sformatf("answered %0d cycles after its request, past 2 x %0d + 16 + %0d, %s", took, timeout, LATENCY_LIMIT, txn_text(list[i])));
+    end
+  endtask
+
+  task automatic test_timeout();
+    int          idx;
+    int          list[$];
+    logic [31:0] value;
+    start(200000);
+    apb_write(SIDE_A, REG_CPL_TIMEOUT, 300);
+    apb_write(SIDE_A, REG_IRQ_ENABLE, 32'h1 << IRQ_TIMEOUT);
+    late_ok_now[SIDE_A] = 1'b1;
+    for (int k = 0; k < 8; k++) begin
+      idx = make(SIDE_A, 1'b0, REGION_HANG, BURST_INCR, 4, k % 4, 4'b0010, k);
+      submit(idx);
+      list.push_back(idx);
+    end
+    foreach (list[i]) wait_done(list[i], 5000);
+    late_ok_now[SIDE_A] = 1'b0;
+    check_timeouts(list, 300, 8);
+    expect_counter(SIDE_A, CNT_TIMEOUT, 8, "TIMEOUT");
+    apb_read(SIDE_A, REG_IRQ_STATUS, value);
+    if (!value[IRQ_TIMEOUT] || !irq[SIDE_A]) tl_error($sformatf("TIMEOUT interrupt not raised: IRQ_STATUS %08h irq_o %0d", value, irq[SIDE_A]));
+    apb_write(SIDE_A, REG_IRQ_STATUS, 32'h1 << IRQ_TIMEOUT);
+    @(posedge clk);
+    if (irq[SIDE_A]) tl_error("irq_o still high after the TIMEOUT bit was cleared");
+
+    // Normal reads still work
+    traffic(100, 16, 1, 1, 0, 0);
+    wait_quiet(50000);
+    final_checks();
+    verdict_given = 1'b1;
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+    $finish;
+  endtask
+
+  task automatic test_late_completion();
+    int list[$];
+    int idx;
+    start(200000);
+    apb_write(SIDE_A, REG_CPL_TIMEOUT, 300);
+    mem_slow_lat[SIDE_B] = 900;
+    late_ok_now[SIDE_A]  = 1'b1;
+    for (int k = 0; k < 8; k++) begin
+      idx = make(SIDE_A, k >= 6, REGION_SLOW, BURST_INCR, 6, k % 2, 4'b0010, k);
+      submit(idx);
+      list.push_back(idx);
+    end
+    foreach (list[i]) wait_done(list[i], 5000);
+    late_ok_now[SIDE_A] = 1'b0;
+    check_timeouts(list, 300, 8);
+
+    // The late completions arrive and are dropped
+    repeat (1500) @(posedge clk);
+    expect_counter(SIDE_A, CNT_TIMEOUT, 8, "TIMEOUT");
+    expect_counter(SIDE_A, CNT_UNEXPECTED, 0, "UNEXPECTED");
+    traffic(200, 16, 1, 1, 0, 50);
+    wait_quiet(100000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Completions nobody asked for, and an unknown message type
+  // ===========================================================================
+  task automatic test_unexpected_cpl();
+    logic [127:0] h;
+    logic [31:0]  value;
+    start(200000);
+    apb_write(SIDE_A, REG_IRQ_ENABLE, 32'h1 << IRQ_PROTO_ERR);
+    h         = '0;
+    h[3:0]    = 4'd1;
+    h[7:4]    = MSG_CPL_RD;
+    h[15:8]   = 8'd40;
+    h[31:16]  = 16'h3;
+    h[40:36]  = 5'd1;
+    h[41]     = 1'b1;
+    stream_inject[SIDE_B].push_back(h);
+    stream_inject[SIDE_B].push_back({4{32'hDEADBEEF}});
+    repeat (100) @(posedge clk);
+    expect_counter(SIDE_A, CNT_UNEXPECTED, 1, "UNEXPECTED");
+    apb_read(SIDE_A, REG_IRQ_STATUS, value);
+    if (!value[IRQ_PROTO_ERR] || !irq[SIDE_A]) tl_error($sformatf("PROTO_ERR interrupt not raised: IRQ_STATUS %08h", value));
+    h         = '0;
+    h[7:4]    = MSG_CPL_WR;
+    h[15:8]   = 8'd41;
+    h[41]     = 1'b1;
+    stream_inject[SIDE_B].push_back(h);
+    repeat (100) @(posedge clk);
+    expect_counter(SIDE_A, CNT_UNEXPECTED, 2, "UNEXPECTED");
+
+    // Unknown type 0x3
+    h       = '0;
+    h[7:4]  = 4'h3;
+    stream_inject[SIDE_B].push_back(h);
+    repeat (100) @(posedge clk);
+    expect_counter(SIDE_A, CNT_MALFORMED, 1, "MALFORMED");
+    traffic(200, 16, 1, 1, 0, 50);
+    wait_quiet(100000);
+    final_checks();
+    expect_counter(SIDE_A, CNT_UNEXPECTED, 2, "UNEXPECTED");
+    expect_counter(SIDE_B, CNT_UNEXPECTED, 0, "UNEXPECTED");
+    verdict_given = 1'b1;
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+    $finish;
+  endtask
+
+  // ===========================================================================
+  // Far-side errors carried back, and failed posted writes
+  // ===========================================================================
+  task automatic test_far_errors();
+    int          idx;
+    longint unsigned slverr[SIDES];
+    longint unsigned decerr[SIDES];
+    start(200000);
+    for (int k = 0; k < 80; k++) begin
+      idx = make(k % 2, (k / 2) % 2, (k / 4) % 2 ? REGION_SLVERR : REGION_DECERR, -1, -1, -1,
+                 ((k / 2) % 2) ? 4'b0010 : -1);
+      if (idx >= 0) submit(idx);
+      while (open_count(SIDE_A) > 12 || open_count(SIDE_B) > 12) @(posedge clk);
+    end
+    wait_quiet(100000);
+    for (int s = 0; s < SIDES; s++) begin
+      slverr[s] = 0;
+      decerr[s] = 0;
+    end
+    foreach (txns[i]) begin
+      if (txns[i].write) begin
+        if (txns[i].got_resp == RESP_SLVERR) slverr[txns[i].side]++;
+        if (txns[i].got_resp == RESP_DECERR) decerr[txns[i].side]++;
+      end else begin
+        for (int n = 0; n <= txns[i].len; n++) begin
+          if (rresp_got[longint'(i) * 256 + n] == RESP_SLVERR) slverr[txns[i].side]++;
+          if (rresp_got[longint'(i) * 256 + n] == RESP_DECERR) decerr[txns[i].side]++;
+        end
+      end
+    end
+    for (int s = 0; s < SIDES; s++) begin
+      expect_counter(s, CNT_SLVERR, slverr[s], "SLVERR");
+      expect_counter(s, CNT_DECERR, decerr[s], "DECERR");
+    end
+    finish_test();
+  endtask
+
+  task automatic test_p_failed();
+    int          idx;
+    logic [31:0] value;
+    start(200000);
+    apb_write(SIDE_B, REG_IRQ_ENABLE, 32'h1 << IRQ_P_FAILED);
+    for (int k = 0; k < 12; k++) begin
+      idx = make(SIDE_A, 1'b1, k % 2 ? REGION_SLVERR : REGION_DECERR, -1, -1, -1, 4'b0011);
+      submit(idx);
+    end
+    wait_quiet(50000);
+    repeat (50) @(posedge clk);
+    $display("MEASURE p_failed_expected %0d", exp_p_failed[SIDE_B]);
+    expect_counter(SIDE_B, CNT_P_FAILED, exp_p_failed[SIDE_B], "P_FAILED");
+    expect_counter(SIDE_A, CNT_P_FAILED, 0, "P_FAILED");
+    apb_read(SIDE_B, REG_IRQ_STATUS, value);
+    if (!value[IRQ_P_FAILED] || !irq[SIDE_B]) tl_error($sformatf("P_FAILED interrupt not raised: IRQ_STATUS %08h irq_o %0d", value, irq[SIDE_B]));
+    traffic(100, 16, 1, 1, 0, 50);
+    wait_quiet(50000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Abort beats
+  // ===========================================================================
+  task automatic test_abort();
+    int idx;
+    start(200000);
+
+    // A posted write cut after its header is lost and counted once
+    stream_cut_type[SIDE_A] = MSG_P_WR;
+    idx = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 6, 1, 4'b0011, 0, 0, 0, 1'b1);
+    submit(idx);
+    wait_done(idx, 2000);
+    repeat (200) @(posedge clk);
+    if (stream_cuts[SIDE_A] != 1) tl_error("the stream model cut no message");
+    revert_write(idx);
+    expect_counter(SIDE_B, CNT_ABORTED, 1, "ABORTED");
+
+    // An abort between messages is ignored
+    stream_between_aborts[SIDE_B] = 1;
+    repeat (200) @(posedge clk);
+    expect_counter(SIDE_A, CNT_ABORTED, 0, "ABORTED");
+    $display("MEASURE abort_beats_sent %0d and %0d", stream_aborts_sent[SIDE_A], stream_aborts_sent[SIDE_B]);
+    traffic(200, 16, 1, 1, 0, 50);
+    wait_quiet(100000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Idle: no message and the units gated
+  // ===========================================================================
+  task automatic test_idle();
+    longint unsigned msgs[SIDES];
+    longint          gate[SIDES];
+    start(200000);
+    rough(33);
+    traffic(300, 16, 1, 1, 0, 50);
+    wait_quiet(100000);
+    repeat (400) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) begin
+      msgs[s] = tx_msgs[s];
+      gate[s] = gated_at[s];
+      $display("MEASURE idle_gate_side_%s %0d cycles after the last port transfer", s == 0 ? "a" : "b",
+               gated_at[s] - last_port[s]);
+      if (gated_at[s] < 0) tl_error($sformatf("side %0d: units still enabled %0d cycles after the last transfer", s, now() - last_port[s]));
+      else if (gated_at[s] - last_port[s] > GATE_LIMIT)
+        tl_error($sformatf("side %0d: units gated %0d cycles after the last transfer, limit %0d", s, gated_at[s] - last_port[s], GATE_LIMIT));
+    end
+    repeat (3000) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) begin
+      if (tx_msgs[s] != msgs[s]) tl_error($sformatf("side %0d sent %0d messages while idle", s, tx_msgs[s] - msgs[s]));
+      if (gated_at[s] != gate[s]) tl_error($sformatf("side %0d: a unit was enabled while idle", s));
+    end
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Latency of the four paths
+  // ===========================================================================
+  task automatic test_latency();
+    int     idx;
+    longint worst[8];
+    longint path[8];
+    string  names[8] = '{"rd_req_to_tx", "rd_rx_to_arvalid", "rd_r_to_tx", "rd_rx_to_rvalid",
+                         "wr_req_to_tx", "wr_rx_to_awvalid", "wr_b_to_tx", "wr_rx_to_bvalid"};
+    start(200000);
+    foreach (worst[i]) worst[i] = 0;
+    for (int k = 0; k < 16; k++) begin
+      repeat (100) @(posedge clk);
+      if (k % 2 == 0) begin
+        idx = make(SIDE_A, 1'b0, REGION_MEM, BURST_INCR, k % 4 == 0 ? 6 : 2, 0, 4'b0010, 1);
+        submit(idx);
+        wait_done(idx, 2000);
+        path[0] = tx_start_at[SIDE_A][MSG_NP_RD] - u_mgr_a.last_ar_hs;
+        path[1] = u_mem_b.arvalid_rise - rx_end_at[SIDE_B][MSG_NP_RD];
+        path[2] = tx_start_at[SIDE_B][MSG_CPL_RD] - u_mem_b.last_r_hs;
+        path[3] = u_mgr_a.rvalid_rise - rx_end_at[SIDE_A][MSG_CPL_RD];
+        for (int p = 0; p < 4; p++) if (path[p] > worst[p]) worst[p] = path[p];
+      end else begin
+        u_mgr_a.w_lead_pct = 100;
+        idx = make(SIDE_A, 1'b1, REGION_DEVICE, BURST_INCR, 2, 0, 4'b0000, 1, 0, 0, 1'b1);
+        submit(idx);
+        wait_done(idx, 2000);
+        path[4] = tx_start_at[SIDE_A][MSG_NP_WR] - (u_mgr_a.last_aw_hs > u_mgr_a.last_w_hs ? u_mgr_a.last_aw_hs : u_mgr_a.last_w_hs);
+        path[5] = u_mem_b.awvalid_rise - rx_end_at[SIDE_B][MSG_NP_WR];
+        path[6] = tx_start_at[SIDE_B][MSG_CPL_WR] - u_mem_b.last_b_hs;
+        path[7] = u_mgr_a.bvalid_rise - rx_end_at[SIDE_A][MSG_CPL_WR];
+        for (int p = 4; p < 8; p++) if (path[p] > worst[p]) worst[p] = path[p];
+      end
+    end
+    for (int p = 0; p < 8; p++) begin
+      $display("MEASURE latency_%s %0d cycles (limit %0d)", names[p], worst[p], LATENCY_LIMIT);
+      if (worst[p] > LATENCY_LIMIT || worst[p] <= 0)
+        tl_error($sformatf("latency %s of %0d cycles, limit %0d", names[p], worst[p], LATENCY_LIMIT));
+    end
+    wait_quiet(20000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Throughput of 128-byte posted writes, then reads, one way
+  // ===========================================================================
+  task automatic test_throughput(bit reads);
+    int              idx;
+    int unsigned     count = 1200;
+    longint          first;
+    longint          last;
+    longint unsigned bytes = 0;
+    real             rate;
+    start(400000);
+    for (int s = 0; s < SIDES; s++) stream_delay[s] = 33;
+    for (int k = 0; k < count; k++) begin
+      idx = make_at(SIDE_A, reads == 0, MEM_BASE + 64'(k) * 128, BURST_INCR, 6, 1, reads ? 4'b0010 : 4'b0011, k % 8);
+      submit(idx);
+    end
+    first = -1;
+    while (!quiet()) begin
+      @(posedge clk);
+      if (reads && s_rvalid[SIDE_A] && s_rready[SIDE_A]) begin
+        if (first < 0) first = now();
+        last = now();
+        bytes += 64;
+      end
+      if (!reads && m_wvalid[SIDE_B] && m_wready[SIDE_B]) begin
+        if (first < 0) first = now();
+        last = now();
+        bytes += 64;
+      end
+      if (now() > 200000) break;
+    end
+    rate = real'(bytes) / real'(last - first + 1);
+    $display("MEASURE throughput_%s %0.2f bytes per cycle over %0d cycles (%0d bytes, stream model ceiling 64)",
+             reads ? "read_128" : "posted_write_128", rate, last - first + 1, bytes);
+    if (bytes != longint'(count) * 128) tl_error($sformatf("%0d bytes moved, expected %0d", bytes, count * 128));
+    if (rate > 64.0) tl_error("throughput above the stream model's ceiling");
+    wait_quiet(50000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Producer and consumer on both dies
+  // ===========================================================================
+  // Data then flag written by one die, read back in the other order by the other.
+  task automatic test_producer_consumer();
+    longint unsigned data_page;
+    longint unsigned flag_page;
+    int              data_txn;
+    int              flag_txn;
+    int              probe;
+    logic [7:0]      value;
+    int unsigned     seen;
+    start(600000);
+    rough(33);
+    gen_relaxed_pct = 0;
+    for (int s = 0; s < SIDES; s++) begin
+      mem_lat_min[s] = 50;
+      mem_lat_max[s] = 300;
+    end
+    fork
+      traffic(600, 8, 1, 1, 0, 50);
+    join_none
+
+    for (int round = 1; round <= 24; round++) begin
+      int unsigned producer = round % 2;
+      int unsigned consumer = 1 - producer;
+      value     = 8'(round);
+      data_page = MEM_BASE + 64'(PAGE_BYTES) * (RANDOM_PAGES + 2 * (round % 8));
+      flag_page = MEM_BASE + 64'(PAGE_BYTES) * (RANDOM_PAGES + 2 * (round % 8) + 1);
+
+      // Same direction: data then flag, both posted, to the consumer's memory
+      data_txn = new_txn(producer, 1'b1, 2, data_page, 7, 6, BURST_INCR, 4'b0011);
+      fill_value(data_txn, value);
+      flag_txn = new_txn(producer, 1'b1, 5, flag_page, 0, 2, BURST_INCR, 4'b0011);
+      fill_value(flag_txn, value);
+      submit(data_txn);
+      submit(flag_txn);
+      seen = 0;
+      while (!(txns[flag_txn].responded && txns[flag_txn].parts_done == 1)) begin
+        @(posedge clk);
+        if (far_byte(consumer, flag_page) == value) seen = 1;
+        if (seen && far_byte(consumer, data_page + 64'($urandom_range(511))) != value)
+          tl_error($sformatf("order: flag %0d seen at side %0d before its data", round, consumer));
+      end
+
+      // Across dies: data posted to the consumer's memory, flag set in the producer's
+      // own memory, the consumer reads the flag over the link and then its data locally
+      data_txn = new_txn(producer, 1'b1, 3, data_page + 2048, 15, 6, BURST_INCR, 4'b0011);
+      fill_value(data_txn, value ^ 8'hFF);
+      submit(data_txn);
+      wait_done(data_txn, 20000);
+      far_mem[mem_key(producer, flag_page + 1024)] = value ^ 8'hFF;
+      do begin
+        probe = new_txn(consumer, 1'b0, 4, flag_page + 1024, 0, 0, BURST_INCR, 4'b0010);
+        txns[probe].raw = 1'b1;
+        submit(probe);
+        while (!txns[probe].responded) @(posedge clk);
+        if (rdata_got[longint'(probe) * 256][8*((flag_page + 1024) % 64)+:8] == (value ^ 8'hFF)) begin
+          for (int b = 0; b < 1024; b++) begin
+            if (far_byte(consumer, data_page + 2048 + b) != (value ^ 8'hFF)) begin
+              tl_error($sformatf("order: round %0d, side %0d read the flag before the posted data reached its memory",
+                                 round, consumer));
+              break;
+            end
+          end
+          break;
+        end
+      end while (1);
+    end
+    wait fork;
+    wait_quiet(400000);
+    final_checks();
+    verdict_given = 1'b1;
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+    $finish;
+  endtask
+
+  // ===========================================================================
+  // Registers: ID, timeout, and CTRL.ENABLE
+  // ===========================================================================
+  task automatic test_apb_ctrl();
+    logic [31:0] value;
+    int          idx;
+    start(200000);
+    apb_read(SIDE_A, REG_ID, value);
+    if (value != ID_VALUE) tl_error($sformatf("ID = %08h", value));
+    apb_read(SIDE_A, REG_CPL_TIMEOUT, value);
+    if (value != 32'h0010_0000) tl_error($sformatf("CPL_TIMEOUT reset value %08h", value));
+    apb_write(SIDE_A, REG_CPL_TIMEOUT, 32'hFF12_3456);
+    apb_read(SIDE_A, REG_CPL_TIMEOUT, value);
+    if (value != 32'h0012_3456) tl_error($sformatf("CPL_TIMEOUT reads %08h after writing FF123456", value));
+    traffic(100, 16, 1, 1, 0, 50);
+    wait_quiet(50000);
+
+    // Disabled: requests answered at once, the peer sees a new init on enable
+    mode_now[SIDE_A]    = MODE_EITHER;
+    ctrl_enable[SIDE_A] = 1'b0;
+    apb_write(SIDE_A, REG_CTRL, 0);
+    repeat (20) @(posedge clk);
+    apb_read(SIDE_A, REG_STATUS, value);
+    if (value[ST_SESSION_UP]) tl_error("session still up with CTRL.ENABLE clear");
+    mode_now[SIDE_A] = MODE_DOWN;
+    for (int k = 0; k < 4; k++) begin
+      idx = make(SIDE_A, k[0], REGION_MEM);
+      submit(idx);
+    end
+    wait_quiet(2000);
+    mode_now[SIDE_A]    = MODE_EITHER;
+    mode_now[SIDE_B]    = MODE_EITHER;
+    ctrl_enable[SIDE_A] = 1'b1;
+    apb_write(SIDE_A, REG_CTRL, 1);
+    wait_session(5000);
+    repeat (4) @(posedge clk);
+    mode_now[SIDE_A] = MODE_UP;
+    mode_now[SIDE_B] = MODE_UP;
+    traffic(200, 16, 1, 1, 0, 50);
+    wait_quiet(50000);
+    expect_counter(SIDE_A, CNT_SESSION_START, 2, "SESSION_START");
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // T1: reset of one end with reads at a slow target and posted writes queued
+  // ===========================================================================
+  task automatic test_t1_reset_tags();
+    int          idx;
+    int          posted[$];
+    longint unsigned sent_before;
+    start(400000);
+    mem_slow_lat[SIDE_B] = 1500;
+
+    // Old reads hold tags at a slow target
+    for (int k = 0; k < 16; k++) begin
+      idx = make(SIDE_A, 1'b0, REGION_SLOW, BURST_INCR, 6, 1, 4'b0010, k % 4, 0);
+      submit(idx);
+    end
+    repeat (100) @(posedge clk);
+
+    // Posted writes queued in the far receive queue behind a stalled memory
+    mem_stall[SIDE_B] = 1'b1;
+    sent_before = tx_type_msgs[SIDE_A][MSG_P_WR];
+    for (int k = 0; k < 24; k++) begin
+      idx = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 6, 1, 4'b0011, k % 4, 0, 0, 1'b1);
+      submit(idx);
+      posted.push_back(idx);
+    end
+    foreach (posted[i]) wait_done(posted[i], 5000);
+    repeat (200) @(posedge clk);
+    if (tx_type_msgs[SIDE_A][MSG_P_WR] - sent_before != 24) tl_error("posted writes not all sent before the reset");
+
+    // Reset A alone; the queued posted writes must still be issued at B
+    mode_now[SIDE_B] = MODE_EITHER;
+    @(posedge clk);
+    rst_n[SIDE_A] <= 1'b0;
+    repeat (20) @(posedge clk);
+    mode_now[SIDE_A] = MODE_DOWN;
+    @(posedge clk);
+    rst_n[SIDE_A] <= 1'b1;
+    repeat (50) @(posedge clk);
+    mem_stall[SIDE_B] = 1'b0;
+    wait_session(20000);
+    repeat (4) @(posedge clk);
+    mode_now[SIDE_A] = MODE_UP;
+    mode_now[SIDE_B] = MODE_UP;
+
+    // New reads at once, on the tags the old reads held
+    for (int k = 0; k < 16; k++) begin
+      idx = make(SIDE_A, 1'b0, REGION_MEM, BURST_INCR, 6, 1, 4'b0010, k % 4, 0);
+      submit(idx);
+    end
+    foreach (posted[i]) begin
+      while (txns[posted[i]].parts_done != 1 && now() < 300000) @(posedge clk);
+    end
+    wait_quiet(50000);
+    traffic(200, 16, 1, 1, 0, 50);
+    wait_quiet(50000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // T2: more probes than tags at a target slower than the timeout
+  // ===========================================================================
+  task automatic test_t2_timeout_tags();
+    int list[$];
+    int idx;
+    start(400000);
+    apb_write(SIDE_A, REG_CPL_TIMEOUT, 400);
+    mem_slow_lat[SIDE_B] = 2500;
+    late_ok_now[SIDE_A]  = 1'b1;
+    for (int k = 0; k < 80; k++) begin
+      idx = make_at(SIDE_A, 1'b0, SLOW_BASE + 64'(k) * 64, BURST_INCR, 2, 0, 4'b0010, k % 8);
+      submit(idx);
+      list.push_back(idx);
+    end
+    foreach (list[i]) wait_done(list[i], 40000);
+    late_ok_now[SIDE_A] = 1'b0;
+    check_timeouts(list, 400, 32);
+    expect_counter(SIDE_A, CNT_TIMEOUT, 80, "TIMEOUT");
+    $display("MEASURE t2_last_probe_answered %0d cycles after the first request",
+             txns[list[79]].t_resp - txns[list[0]].t_req);
+
+    // Normal reads succeed once the late completions free their tags
+    for (int k = 0; k < 60; k++) begin
+      idx = make(SIDE_A, 1'b0, REGION_MEM);
+      if (idx >= 0) submit(idx);
+    end
+    wait_quiet(60000);
+    repeat (3000) @(posedge clk);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // T3: device bursts cross whole
+  // ===========================================================================
+  task automatic test_t3_device_bursts();
+    int          idx;
+    int          list[$];
+    int unsigned reqs_before;
+    int unsigned lens[4] = '{0, 3, 7, 15};
+    start(200000);
+    reqs_before = far_reqs[SIDE_B];
+    for (int burst = 0; burst < 3; burst++) begin
+      for (int size = 0; size < 7; size++) begin
+        for (int v = 0; v < 8; v++) begin
+          while (open_count(SIDE_A) >= 8) @(posedge clk);
+          idx = make(SIDE_A, v[0], REGION_DEVICE, burst, size, lens[v / 2], v[0] ? 4'b0000 : 4'b0000 | 4'(v[1] << 1),
+                     0, -1, v[1] && burst != BURST_WRAP);
+          if (idx >= 0) begin
+            submit(idx);
+            list.push_back(idx);
+          end
+        end
+      end
+    end
+    wait_quiet(100000);
+    if (far_reqs[SIDE_B] - reqs_before != list.size())
+      tl_error($sformatf("%0d device bursts gave %0d requests at the far memory", list.size(), far_reqs[SIDE_B] - reqs_before));
+    foreach (list[i]) begin
+      if (txns[list[i]].parts_issued != 1)
+        tl_error($sformatf("device burst issued %0d times at the far port, %s", txns[list[i]].parts_issued, txn_text(list[i])));
+    end
+    $display("MEASURE t3_device_bursts %0d, far requests %0d", list.size(), far_reqs[SIDE_B] - reqs_before);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // T4: bufferable then device write of one ID behind a far write buffer
+  // ===========================================================================
+  task automatic test_t4_write_buffer_order();
+    int order[$];
+    int idx;
+    start(200000);
+    mem_wbuf[SIDE_B]       = 1'b1;
+    mem_wbuf_delay[SIDE_B] = 300;
+    for (int k = 0; k < 24; k++) begin
+      idx = make_at(SIDE_A, 1'b1, DEVICE_BASE + 64'(PAGE_BYTES) * (k % 8) + 64'(256 * (k / 8)), BURST_INCR, 6, 1, 4'b0011, k % 3);
+      submit(idx);
+      order.push_back(idx);
+      idx = make_at(SIDE_A, 1'b1, DEVICE_BASE + 64'(PAGE_BYTES) * (k % 8) + 64'(256 * (k / 8)) + 128, BURST_INCR, 2, 0,
+                    k % 2 ? 4'b0000 : 4'b0010, k % 3);
+      submit(idx);
+      order.push_back(idx);
+      repeat ($urandom_range(40)) @(posedge clk);
+    end
+    wait_quiet(100000);
+    repeat (400) @(posedge clk);
+    if (device_log[SIDE_B].size() != order.size())
+      tl_error($sformatf("%0d writes reached the device, expected %0d", device_log[SIDE_B].size(), order.size()));
+    foreach (order[i]) begin
+      if (i < device_log[SIDE_B].size() && device_log[SIDE_B][i] != order[i]) begin
+        tl_error($sformatf("order: device write %0d arrived in place %0d, %s", device_log[SIDE_B][i], i, txn_text(order[i])));
+        break;
+      end
+    end
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // T5: 256-beat reads amid other reads
+  // ===========================================================================
+  task automatic test_t5_read_256();
+    int idx;
+    int big[$];
+    start(400000);
+    for (int round = 0; round < 3; round++) begin
+      for (int size = 0; size <= 4; size++) begin
+        idx = make(SIDE_A, 1'b0, REGION_MEM, BURST_INCR, size, 255, 4'b0010, size, -1, 0);
+        submit(idx);
+        big.push_back(idx);
+      end
+
+      // The widest legal burst of 64-byte beats inside 4 KB has 64 beats
+      idx = make(SIDE_A, 1'b0, REGION_MEM, BURST_INCR, 6, 63, 4'b0010, 6, -1, 0);
+      submit(idx);
+      big.push_back(idx);
+      for (int k = 0; k < 40; k++) begin
+        idx = make(SIDE_A, 1'b0, REGION_MEM, -1, -1, $urandom_range(15));
+        if (idx >= 0) submit(idx);
+      end
+    end
+    wait_quiet(200000);
+    foreach (big[i]) begin
+      if (txns[big[i]].got_resp != RESP_OKAY || txns[big[i]].beats_got != txns[big[i]].len + 1)
+        tl_error($sformatf("long read returned %0d beats, last response %0d, %s", txns[big[i]].beats_got, txns[big[i]].got_resp, txn_text(big[i])));
+    end
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "mixed_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    case (test_name)
+      "burst_types":          test_burst_types();
+      "mixed_random":         test_mixed_random(4000, 33, 0);
+      "mixed_random_fast":    test_mixed_random(3000, 0, 0);
+      "mixed_drops":          test_mixed_random(3000, 33, 4);
+      "credits_exhausted":    test_credits_exhausted();
+      "cbuf_full":            test_cbuf_full();
+      "tags_exhausted":       test_tags_exhausted();
+      "session_drop":         test_session_drop();
+      "reset_a":              test_reset_end(SIDE_A);
+      "reset_b":              test_reset_end(SIDE_B);
+      "timeout":              test_timeout();
+      "late_completion":      test_late_completion();
+      "unexpected_cpl":       test_unexpected_cpl();
+      "far_errors":           test_far_errors();
+      "p_failed":             test_p_failed();
+      "abort":                test_abort();
+      "idle":                 test_idle();
+      "latency":              test_latency();
+      "throughput_write":     test_throughput(1'b0);
+      "throughput_read":      test_throughput(1'b1);
+      "producer_consumer":    test_producer_consumer();
+      "apb_ctrl":             test_apb_ctrl();
+      "t1_reset_tags":        test_t1_reset_tags();
+      "t2_timeout_tags":      test_t2_timeout_tags();
+      "t3_device_bursts":     test_t3_device_bursts();
+      "t4_write_buffer_order": test_t4_write_buffer_order();
+      "t5_read_256":          test_t5_read_256();
+      default: begin
+        $display("FAIL %s: unknown test", test_name);
+        $finish;
+      end
+    endcase
+  end
