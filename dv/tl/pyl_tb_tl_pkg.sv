@@ -151,6 +151,7 @@ package pyl_tb_tl_pkg;
   int unsigned     gen_relaxed_pct;
   int unsigned     gen_sparse_pct;
   int unsigned     gen_burst_mask;
+  int unsigned     gen_unaligned_pct;
 
   // Device arrival log of the write buffer test
   int              device_log[SIDES][$];
@@ -220,11 +221,12 @@ package pyl_tb_tl_pkg;
       stream_between_aborts[s] = 0;
     end
     gen_ids         = 8;
-    gen_max_len     = 255;
+    if (!$value$plusargs("max_len=%d", gen_max_len)) gen_max_len = 255;
     gen_buf_pct     = 50;
     gen_relaxed_pct = 0;
     gen_sparse_pct  = 30;
     gen_burst_mask  = 3'b111;
+    if (!$value$plusargs("unaligned_pct=%d", gen_unaligned_pct)) gen_unaligned_pct = 25;
   endfunction
 
   // ===========================================================================
@@ -714,10 +716,10 @@ package pyl_tb_tl_pkg;
   // Responses at the subordinate port
   // ===========================================================================
   function automatic string txn_text(int idx);
-    return $sformatf("%s %0d side %0d ID %0h addr %0h len %0d size %0d burst %0d cache %0h%s",
+    return $sformatf("%s %0d side %0d ID %0h addr %0h len %0d size %0d burst %0d cache %0h relaxed %0d, request at %0d",
                      txns[idx].write ? "write" : "read", idx, txns[idx].side, txns[idx].id,
                      txns[idx].addr, txns[idx].len, txns[idx].size, txns[idx].burst,
-                     txns[idx].cache, txns[idx].relaxed ? " relaxed" : "");
+                     txns[idx].cache, txns[idx].relaxed, txns[idx].t_req);
   endfunction
 
   function automatic logic [1:0] expected_resp(int idx);

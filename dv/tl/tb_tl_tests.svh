@@ -110,7 +110,7 @@
     s    = (size >= 0) ? size : $urandom_range(6);
     l    = (len >= 0) ? len : pick_len();
     if (l > gen_max_len) l = gen_max_len;
-    addr = place(page, b, s, l, (unaligned >= 0) ? unaligned[0] : $urandom_range(3) == 0);
+    addr = place(page, b, s, l, (unaligned >= 0) ? unaligned[0] : $urandom_range(99) < gen_unaligned_pct);
     lock = (cache < 0 && $urandom_range(99) < 3);
     idx  = new_txn(side, write, (id >= 0) ? id : $urandom_range(gen_ids - 1), addr, l, s, b,
                    (cache >= 0) ? cache : pick_cache(write),
@@ -336,7 +336,7 @@
   // Long mixed traffic in both directions
   // ===========================================================================
   task automatic test_mixed_random(int unsigned count, int unsigned delay, int unsigned drops);
-    start(2000000);
+    start(800000);
     rough(delay);
     gen_relaxed_pct = 20;
     gen_ids         = 16;
@@ -544,7 +544,7 @@
     apb_write(SIDE_A, REG_IRQ_ENABLE, 32'h1 << IRQ_TIMEOUT);
     late_ok_now[SIDE_A] = 1'b1;
     for (int k = 0; k < 8; k++) begin
-      idx = make(SIDE_A, 1'b0, REGION_HANG, BURST_INCR, 4, k % 4, 4'b0010, k);
+      idx = make(SIDE_A, 1'b0, REGION_HANG, BURST_INCR, 4, k % 4, 4'b0010, 200 + k);
       submit(idx);
       list.push_back(idx);
     end
@@ -576,7 +576,7 @@
     mem_slow_lat[SIDE_B] = 900;
     late_ok_now[SIDE_A]  = 1'b1;
     for (int k = 0; k < 8; k++) begin
-      idx = make(SIDE_A, k >= 6, REGION_SLOW, BURST_INCR, 6, k % 2, 4'b0010, k);
+      idx = make(SIDE_A, k >= 6, REGION_SLOW, BURST_INCR, 6, k % 2, 4'b0010, 200 + k);
       submit(idx);
       list.push_back(idx);
     end
@@ -827,8 +827,10 @@
       if (now() > 200000) break;
     end
     rate = real'(bytes) / real'(last - first + 1);
-    $display("MEASURE throughput_%s %0.2f bytes per cycle over %0d cycles (%0d bytes, stream model ceiling 64)",
-             reads ? "read_128" : "posted_write_128", rate, last - first + 1, bytes);
+    if (reads) $display("MEASURE throughput_read_128 %0.2f bytes per cycle over %0d cycles (%0d bytes, stream model ceiling 64)",
+                        rate, last - first + 1, bytes);
+    else $display("MEASURE throughput_posted_write_128 %0.2f bytes per cycle over %0d cycles (%0d bytes, stream model ceiling 64)",
+                  rate, last - first + 1, bytes);
     if (bytes != longint'(count) * 128) tl_error($sformatf("%0d bytes moved, expected %0d", bytes, count * 128));
     if (rate > 64.0) tl_error("throughput above the stream model's ceiling");
     wait_quiet(50000);
@@ -1026,7 +1028,7 @@
     mem_slow_lat[SIDE_B] = 2500;
     late_ok_now[SIDE_A]  = 1'b1;
     for (int k = 0; k < 80; k++) begin
-      idx = make_at(SIDE_A, 1'b0, SLOW_BASE + 64'(k) * 64, BURST_INCR, 2, 0, 4'b0010, k % 8);
+      idx = make_at(SIDE_A, 1'b0, SLOW_BASE + 64'(k) * 64, BURST_INCR, 2, 0, 4'b0010, 200 + k % 8);
       submit(idx);
       list.push_back(idx);
     end
@@ -1104,10 +1106,19 @@
     repeat (400) @(posedge clk);
     if (device_log[SIDE_B].size() != order.size())
       tl_error($sformatf("%0d writes reached the device, expected %0d", device_log[SIDE_B].size(), order.size()));
-    foreach (order[i]) begin
-      if (i < device_log[SIDE_B].size() && device_log[SIDE_B][i] != order[i]) begin
-        tl_error($sformatf("order: device write %0d arrived in place %0d, %s", device_log[SIDE_B][i], i, txn_text(order[i])));
-        break;
+
+    // Writes of one ID reach the device in their issue order
+    for (int id = 0; id < 3; id++) begin
+      int issued[$];
+      int arrived[$];
+      foreach (order[i]) if (txns[order[i]].id == id) issued.push_back(order[i]);
+      foreach (device_log[SIDE_B][i]) if (txns[device_log[SIDE_B][i]].id == id) arrived.push_back(device_log[SIDE_B][i]);
+      foreach (issued[i]) begin
+        if (i < arrived.size() && arrived[i] != issued[i]) begin
+          tl_error($sformatf("order: ID %0d write %0d reached the device in place %0d, expected %s", id, arrived[i], i,
+                             txn_text(issued[i])));
+          break;
+        end
       end
     end
     finish_test();
@@ -1141,6 +1152,26 @@
       if (txns[big[i]].got_resp != RESP_OKAY || txns[big[i]].beats_got != txns[big[i]].len + 1)
         tl_error($sformatf("long read returned %0d beats, last response %0d, %s", txns[big[i]].beats_got, txns[big[i]].got_resp, txn_text(big[i])));
     end
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Non-posted writes of two IDs completing back to back
+  // ===========================================================================
+  task automatic test_np_write_pair();
+    int first;
+    int second;
+    start(100000);
+    for (int k = 0; k < 20; k++) begin
+      first  = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 2, 0, 4'b0010, 1, 0, 0, 1'b1);
+      second = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 2, 0, 4'b0010, 2, 0, 0, 1'b1);
+      submit(first);
+      submit(second);
+      wait_done(first, 500);
+      wait_done(second, 500);
+      repeat ($urandom_range(20)) @(posedge clk);
+    end
+    wait_quiet(5000);
     finish_test();
   endtask
 
@@ -1179,6 +1210,7 @@
       "t3_device_bursts":     test_t3_device_bursts();
       "t4_write_buffer_order": test_t4_write_buffer_order();
       "t5_read_256":          test_t5_read_256();
+      "np_write_pair":        test_np_write_pair();
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $finish;
