@@ -121,6 +121,11 @@ module pyl_tl_req
   logic                           arr_valid;
   logic                           arr_ready;
   arrive_t                        arr;
+  logic                           new_valid;
+  logic                           new_cpl;
+  arrive_t                        new_entry;
+  logic                           new_take;
+  slot_t                          lead           [BEAT_SLOTS];
 
   logic       [   CBUF_BANKS-1:0] cbuf_wr_en;
   logic       [   CBUF_ROW_W-1:0] cbuf_wr_row    [CBUF_BANKS];
@@ -277,6 +282,10 @@ module pyl_tl_req
       .arr_valid_o     (arr_valid),
       .arr_ready_i     (arr_ready),
       .arr_o           (arr),
+      .new_valid_o     (new_valid),
+      .new_cpl_o       (new_cpl),
+      .new_o           (new_entry),
+      .new_take_i      (new_take),
       .local_wr_valid_i(np_local_valid || wr_local_valid),
       .local_wr_ready_o(np_local_ready),
       .local_wr_i      (np_local_valid ? np_local : wr_local),
@@ -294,6 +303,7 @@ module pyl_tl_req
   pyl_tl_req_cpl u_cpl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .session_up_i (session_up_i),
       .cpl_valid_i  (cpl_valid_i),
       .cpl_ready_o  (cpl_ready_o),
       .cpl_beat_i   (cpl_beat_i),
@@ -314,6 +324,7 @@ module pyl_tl_req
       .up_resp_o    (up_resp),
       .late_last_o  (late_last),
       .late_tag_o   (late_tag),
+      .lead_o       (lead),
       .wr_en_o      (cbuf_wr_en),
       .wr_row_o     (cbuf_wr_row),
       .wr_data_o    (cbuf_wr_data),
@@ -340,6 +351,14 @@ module pyl_tl_req
       .arr_valid_i   (arr_valid),
       .arr_ready_o   (arr_ready),
       .arr_i         (arr),
+      .new_valid_i   (new_valid),
+      .new_cpl_i     (new_cpl),
+      .new_i         (new_entry),
+      .new_take_o    (new_take),
+      .up_nbeats_i   (up_nbeats),
+      .up_stamp_i    (up_stamp),
+      .up_resp_i     (up_resp),
+      .lead_i        (lead),
       .rs_tag_o      (rs_tag),
       .rs_info_i     (rs_info),
       .rs_received_i (rs_received),
@@ -394,11 +413,11 @@ module pyl_tl_req
   `PYL_ASSERT_HANDSHAKE(a_b, b_valid_o, b_ready_i, b_o)
   `PYL_ASSERT_HANDSHAKE(a_r, r_valid_o, r_ready_i, r_o)
   `PYL_ASSERT(a_p_sop_header,
-              (p_valid_o && p_beat_o.sop) |-> p_beat_o.slots[0][7:4] inside {MSG_P_WR, MSG_P_DATA})
+              (p_valid_o && p_beat_o.sop) |-> p_beat_o.hdr[7:4] inside {MSG_P_WR, MSG_P_DATA})
   `PYL_ASSERT(
       a_np_sop_header,
-      (np_valid_o && np_beat_o.sop) |-> np_beat_o.slots[0][7:4] inside {MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD})
-  `PYL_ASSERT(a_local_one_source, !(np_local_valid && wr_local_valid))
+      (np_valid_o && np_beat_o.sop) |-> np_beat_o.hdr[7:4] inside {MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD})
+  `PYL_ASSERT(a_local_in_order, (np_local_valid && wr_local_valid) |-> !wr_local_ready)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {aw_ready_o, w_ready_o, ar_ready_o, b_valid_o, r_valid_o,
                                    p_valid_o, np_valid_o, cpl_ready_o, busy_o})
   `PYL_ASSERT_KNOWN(a_known_events, events_o)

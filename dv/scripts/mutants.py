@@ -18,6 +18,7 @@ original with Yosys instead, and the waiver holds only when that proof passes
 within the time limit."""
 
 import argparse
+import hashlib
 import concurrent.futures as futures
 import pathlib
 import re
@@ -30,6 +31,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants.tsv"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\tbench\ttest\n"
 FILELIST = "rtl/pyl_link.f"
+TL_FILELIST = "rtl/pyl_tl.f"
 PROOF_METHOD = "yosys equiv_struct and equiv_induct"
 PROOF_CPU_LIMIT = 300
 PROOF_WALL_LIMIT = 1800
@@ -68,6 +70,17 @@ UNITS = {
     "rx_tracker": (["rtl/pyl_rx_tracker.sv"], "dv/unit/rx_tracker"),
     "pwr_mgr":    (["rtl/pyl_pwr_mgr.sv"], "dv/unit/pwr_mgr"),
     "regs":       (["rtl/pyl_regs.sv"], "dv/unit/regs"),
+    "tl_req":     (["rtl/pyl_tl_req.sv", "rtl/pyl_tl_req_wr.sv", "rtl/pyl_tl_req_wr_ids.sv",
+                    "rtl/pyl_tl_req_rd.sv",
+                    "rtl/pyl_tl_req_np.sv", "rtl/pyl_tl_req_tags.sv", "rtl/pyl_tl_req_cpl.sv",
+                    "rtl/pyl_tl_req_resp.sv", "rtl/pyl_tl_req_fifo.sv"], "dv/unit/tl_req"),
+    "tl_tx":      (["rtl/pyl_tl_tx.sv", "rtl/pyl_tl_tx_queue.sv", "rtl/pyl_tl_tx_credit.sv",
+                    "rtl/pyl_tl_tx_format.sv"], "dv/unit/tl_tx"),
+    "tl_rx":      (["rtl/pyl_tl_rx.sv", "rtl/pyl_tl_rx_parser.sv", "rtl/pyl_tl_rx_queue.sv",
+                    "rtl/pyl_tl_rx_session.sv"], "dv/unit/tl_rx"),
+    "tl_cpl":     (["rtl/pyl_tl_cpl.sv", "rtl/pyl_tl_cpl_wr.sv", "rtl/pyl_tl_cpl_rd.sv",
+                    "rtl/pyl_tl_cpl_bresp.sv", "rtl/pyl_tl_cpl_emit.sv"], "dv/unit/tl_cpl"),
+    "tl_regs":    (["rtl/pyl_tl_regs.sv"], "dv/unit/tl_regs"),
 }
 
 # Fixed operator list, tried in this order on a drawn line
@@ -122,7 +135,10 @@ def candidates(path):
 def shuf(items, seed):
     source = ROOT / "build" / "mutants" / f"random.{seed}"
     source.parent.mkdir(parents=True, exist_ok=True)
-    source.write_bytes((str(seed) * 4096).encode())
+    # A source of repeated seed digits gave structured permutations, with every
+    # pick of a unit from one file, so the bytes are a hash chain of the seed
+    source.write_bytes(b"".join(hashlib.sha256(f"{seed}:{block}".encode()).digest()
+                                for block in range(2048)))
     text = "\n".join(str(i) for i in range(len(items)))
     out = subprocess.run(["shuf", f"--random-source={source}"], input=text, text=True,
                          capture_output=True, check=True).stdout.split()
@@ -164,7 +180,8 @@ def draw(args):
 
 
 def prove(work, path):
-    sources = [line for line in (ROOT / FILELIST).read_text().split() if not line.startswith("+")]
+    file_list = TL_FILELIST if pathlib.Path(path).name.startswith("pyl_tl") else FILELIST
+    sources = [line for line in (ROOT / file_list).read_text().split() if not line.startswith("+")]
     script = PROOF_SCRIPT.format(top=pathlib.Path(path).stem, gold=ROOT, gate=work,
                                  gold_files=" ".join(str(ROOT / f) for f in sources),
                                  gate_files=" ".join(str(work / f) for f in sources))
