@@ -213,6 +213,7 @@ module pyl_tb_tl_mgr
         last_activity[SIDE] = now();
         if (w_beat == txns[w_cur].len) begin
           w_complete[w_cur] = 1'b1;
+          txns[w_cur].t_wlast = now();
           w_cur  = -1;
           w_beat = 0;
         end else begin

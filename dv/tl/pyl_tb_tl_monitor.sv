@@ -139,7 +139,7 @@ module pyl_tb_tl_monitor
     return size > 4 ? 8 >> (size - 4) : 8;
   endfunction
 
-  function automatic void check_write(slot_t msg[16], int unsigned n, int unsigned cls);
+  function automatic void check_write(slot_t msg[16], int unsigned n, int unsigned cls, bit checked);
     slot_t       h      = msg[0];
     int unsigned mtype  = h[7:4];
     int unsigned len    = h[3:0];
@@ -166,7 +166,7 @@ module pyl_tb_tl_monitor
     end else begin
       if (h[127:48] != '0) tl_error($sformatf("%s: data message with request bits %h", who(), h[127:48]));
       if (!tx_wr[cls].open) begin
-        tl_error($sformatf("%s: data message type %0h with no write in progress", who(), mtype));
+        if (checked) tl_error($sformatf("%s: data message type %0h with no write in progress", who(), mtype));
         return;
       end
       if (tag != tx_wr[cls].tag) tl_error($sformatf("%s: data message tag %0d in a write of tag %0d", who(), tag, tx_wr[cls].tag));
@@ -212,14 +212,14 @@ module pyl_tb_tl_monitor
     if (last) tx_wr[cls].open = 1'b0;
   endfunction
 
-  function automatic void take_credit(int unsigned hk, int unsigned dk, int unsigned data_slots);
+  function automatic void take_credit(int unsigned hk, int unsigned dk, int unsigned data_slots, bit checked);
     int unsigned used;
     if (!have_cap) return;
     consumed[hk] = (consumed[hk] + 1) % MOD;
     consumed[dk] = (consumed[dk] + data_slots) % MOD;
     for (int unsigned k = hk; k <= dk; k++) begin
       used = (consumed[k] + MOD - freed[k]) % MOD;
-      if (used > cap[k])
+      if (used > cap[k] && checked)
         tl_error($sformatf("%s: credit overdrawn, kind %0d uses %0d of %0d", who(), k, used, cap[k]));
     end
   endfunction
@@ -284,8 +284,8 @@ module pyl_tb_tl_monitor
         if (same) tl_error($sformatf("%s: credit update with nothing freed", who()));
       end
       MSG_P_WR, MSG_P_DATA: begin
-        check_write(msg, n, 0);
-        if (checked) take_credit(K_P_HDR, K_P_DAT, len);
+        check_write(msg, n, 0, checked);
+        if (in_session()) take_credit(K_P_HDR, K_P_DAT, len, checked);
         tx_p_data_slots[SIDE] += h[40:36] * slots_per_beat(tx_wr[0].size);
       end
       MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD: begin
@@ -293,13 +293,13 @@ module pyl_tb_tl_monitor
           if (h[35:32] != 0 || h[40:36] != 0 || h[41] || h[42]) tl_error($sformatf("%s: NP_RD with chunk fields set", who()));
           if (h[54:52] > 6 || h[56:55] == 3) tl_error($sformatf("%s: read request with SIZE %0d BURST %0d", who(), h[54:52], h[56:55]));
         end else begin
-          check_write(msg, n, 1);
+          check_write(msg, n, 1, checked);
         end
         if (mtype != MSG_NP_DATA && checked) begin
           if (tag_busy[tag]) tl_error($sformatf("%s: tag %0d reused while outstanding", who(), tag));
           tag_busy[tag] = 1'b1;
         end
-        if (checked) take_credit(K_N_HDR, K_N_DAT, len);
+        if (in_session()) take_credit(K_N_HDR, K_N_DAT, len, checked);
       end
       MSG_CPL_WR, MSG_CPL_RD: begin
         if (checked) begin

@@ -74,6 +74,7 @@ package pyl_tb_tl_pkg;
     longint          t_req;
     longint          t_resp;
     longint          t_first_resp;
+    longint          t_wlast;
     longint          t_far_issue;
     longint          t_far_done;
     int unsigned     parts;
@@ -121,6 +122,7 @@ package pyl_tb_tl_pkg;
   // Non-posted writes outstanding per side and ID
   int unsigned     np_wr_open[SIDES][int unsigned];
   bit              np_wr_closed_now[SIDES][int unsigned];
+  int unsigned     np_wr_maybe[SIDES][int unsigned];
 
   // Outcome class for new requests, and flags set by the tests
   mode_e           mode_now[SIDES];
@@ -129,6 +131,8 @@ package pyl_tb_tl_pkg;
   int unsigned     exp_p_failed[SIDES];
   int unsigned     far_reqs[SIDES];
   longint unsigned last_activity[SIDES];
+  bit              slverr_cycles[SIDES][longint];
+  bit              decerr_cycles[SIDES][longint];
 
   // Knobs read by the models every cycle
   int unsigned     mgr_rready_pct[SIDES];
@@ -381,6 +385,7 @@ package pyl_tb_tl_pkg;
     t.locked        = 1'b0;
     t.t_req         = -1;
     t.t_resp        = -1;
+    t.t_wlast       = -1;
     t.parts_issued  = 0;
     t.parts_done    = 0;
     t.beats_got     = 0;
@@ -575,7 +580,14 @@ package pyl_tb_tl_pkg;
       if (txns[idx].mode != MODE_DOWN) begin
         if (!np_wr_open[s].exists(txns[idx].id)) np_wr_open[s][txns[idx].id] = 0;
         txns[idx].posted = txns[idx].cache[0] && np_wr_open[s][txns[idx].id] == 0;
-        if (txns[idx].posted && np_wr_closed_now[s].exists(txns[idx].id)) txns[idx].posted_either = 1'b1;
+        if (!np_wr_maybe[s].exists(txns[idx].id)) np_wr_maybe[s][txns[idx].id] = 0;
+
+        // A write answered in the cycle of this handshake, or one whose own class
+        // was open to doubt, leaves the class of this one open too
+        if (txns[idx].posted && (np_wr_closed_now[s].exists(txns[idx].id) || np_wr_maybe[s][txns[idx].id] != 0)) begin
+          txns[idx].posted_either = 1'b1;
+          np_wr_maybe[s][txns[idx].id]++;
+        end
         if (!txns[idx].posted) np_wr_open[s][txns[idx].id]++;
       end
       if (txns[idx].mode != MODE_DOWN) apply_write(idx);
@@ -604,7 +616,7 @@ package pyl_tb_tl_pkg;
     if (txns[idx].relaxed || !is_np(idx) || txns[idx].mode != MODE_UP) return;
     foreach (posted_open[s][i]) begin
       p = posted_open[s][i];
-      if (txns[p].excused || !txns[p].responded) continue;
+      if (txns[p].excused || txns[p].posted_either || !txns[p].responded) continue;
       if (txns[p].t_resp < txns[idx].t_req)
         tl_error($sformatf("order: %s %0d of side %0d (ID %0h addr %0h) issued at the far port before posted write %0d (addr %0h, BRESP at cycle %0d) has its BRESP there",
                            txns[idx].write ? "NP write" : "read", idx, s, txns[idx].id,
@@ -620,7 +632,7 @@ package pyl_tb_tl_pkg;
     if (txns[idx].relaxed || txns[idx].mode != MODE_UP || txns[idx].t_far_issue < 0) return;
     foreach (posted_open[f][i]) begin
       p = posted_open[f][i];
-      if (txns[p].excused || !txns[p].responded) continue;
+      if (txns[p].excused || txns[p].posted_either || !txns[p].responded) continue;
       if (txns[p].t_resp < txns[idx].t_far_issue)
         tl_error($sformatf("order: completion of %s %0d of side %0d returned before posted write %0d of side %0d (addr %0h) has its BRESP at this side's manager port",
                            txns[idx].write ? "write" : "read", idx, txns[idx].side, p, f,
@@ -672,9 +684,9 @@ package pyl_tb_tl_pkg;
       if (txns[idx].id == txns[hit].id && !txns[hit].relaxed)
         tl_error($sformatf("order: %s %0d (ID %0h addr %0h) issued at side %0d before the earlier %0d of the same ID",
                            write ? "write" : "read", hit, txns[hit].id, addr, mem_side, idx));
-      else if (write && !is_np(hit) && !is_np(idx))
-        tl_error($sformatf("order: posted write %0d issued at side %0d before the earlier posted write %0d",
-                           hit, mem_side, idx));
+      else if (write && txns[hit].posted && !txns[hit].posted_either && txns[idx].posted && !txns[idx].posted_either)
+        tl_error($sformatf("order: posted write issued at side %0d before an earlier posted write: %s; earlier %s",
+                           mem_side, txn_text(hit), txn_text(idx)));
     end
 
     txns[hit].parts_issued++;
@@ -740,9 +752,16 @@ package pyl_tb_tl_pkg;
     txns[idx].got_resp  = resp;
     txns[idx].responded = 1'b1;
     txns[idx].t_resp    = now();
+    if (resp == RESP_SLVERR) slverr_cycles[txns[idx].side][now()] = 1'b1;
+    if (resp == RESP_DECERR) decerr_cycles[txns[idx].side][now()] = 1'b1;
     if (txns[idx].t_first_resp < 0) txns[idx].t_first_resp = now();
     last_activity[txns[idx].side] = now();
     if (resp == RESP_SLVERR && txns[idx].mode != MODE_DOWN) make_uncertain(idx);
+    if (txns[idx].posted_either && np_wr_maybe[txns[idx].side].exists(txns[idx].id) &&
+        np_wr_maybe[txns[idx].side][txns[idx].id] != 0) begin
+      np_wr_maybe[txns[idx].side][txns[idx].id]--;
+      np_wr_closed_now[txns[idx].side][txns[idx].id] = 1'b1;
+    end
     if (!txns[idx].posted && txns[idx].mode != MODE_DOWN) begin
       if (np_wr_open[txns[idx].side].exists(txns[idx].id) && np_wr_open[txns[idx].side][txns[idx].id] > 0) begin
         np_wr_open[txns[idx].side][txns[idx].id]--;
@@ -765,6 +784,8 @@ package pyl_tb_tl_pkg;
     int              bad_lane = -1;
 
     rdata_got[longint'(idx) * 256 + n] = data;
+    if (resp == RESP_SLVERR) slverr_cycles[txns[idx].side][now()] = 1'b1;
+    if (resp == RESP_DECERR) decerr_cycles[txns[idx].side][now()] = 1'b1;
     rresp_got[longint'(idx) * 256 + n] = resp;
     if (n == 0) begin
       txns[idx].t_first_resp = now();
@@ -829,10 +850,12 @@ package pyl_tb_tl_pkg;
     int keep[$];
     foreach (open_txns[side][i]) begin
       idx = open_txns[side][i];
-      if (txns[idx].handshaken && !txns[idx].responded) begin
+      if (!txns[idx].responded) begin
         txns[idx].abandoned = 1'b1;
-        txns[idx].mode      = MODE_EITHER;
-        make_uncertain(idx);
+        if (txns[idx].handshaken) begin
+          txns[idx].mode = MODE_EITHER;
+          make_uncertain(idx);
+        end
       end
     end
     foreach (open_txns[side][i]) begin
@@ -842,6 +865,7 @@ package pyl_tb_tl_pkg;
     end
     open_txns[side] = keep;
     np_wr_open[side].delete();
+    np_wr_maybe[side].delete();
   endfunction
 
   // Forget requests that can no longer reach the far port
