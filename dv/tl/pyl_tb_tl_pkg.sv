@@ -577,11 +577,16 @@ package pyl_tb_tl_pkg;
     txns[idx].raw        = txns[idx].raw | raw_now[s];
     last_activity[s]     = now();
     if (txns[idx].write) begin
-      if (txns[idx].mode != MODE_DOWN) begin
+      if (!np_wr_maybe[s].exists(txns[idx].id)) np_wr_maybe[s][txns[idx].id] = 0;
+
+      // Whether a write answered for a session end counts as a non-posted write
+      // outstanding is not stated, so later writes of its ID may go either way
+      if (txns[idx].mode != MODE_UP) begin
+        txns[idx].posted_either = 1'b1;
+        np_wr_maybe[s][txns[idx].id]++;
+      end else begin
         if (!np_wr_open[s].exists(txns[idx].id)) np_wr_open[s][txns[idx].id] = 0;
         txns[idx].posted = txns[idx].cache[0] && np_wr_open[s][txns[idx].id] == 0;
-        if (!np_wr_maybe[s].exists(txns[idx].id)) np_wr_maybe[s][txns[idx].id] = 0;
-
         // A write answered in the cycle of this handshake, or one whose own class
         // was open to doubt, leaves the class of this one open too
         if (txns[idx].posted && (np_wr_closed_now[s].exists(txns[idx].id) || np_wr_maybe[s][txns[idx].id] != 0)) begin
@@ -762,7 +767,7 @@ package pyl_tb_tl_pkg;
       np_wr_maybe[txns[idx].side][txns[idx].id]--;
       np_wr_closed_now[txns[idx].side][txns[idx].id] = 1'b1;
     end
-    if (!txns[idx].posted && txns[idx].mode != MODE_DOWN) begin
+    if (!txns[idx].posted && !txns[idx].posted_either && txns[idx].mode != MODE_DOWN) begin
       if (np_wr_open[txns[idx].side].exists(txns[idx].id) && np_wr_open[txns[idx].side][txns[idx].id] > 0) begin
         np_wr_open[txns[idx].side][txns[idx].id]--;
         np_wr_closed_now[txns[idx].side][txns[idx].id] = 1'b1;
