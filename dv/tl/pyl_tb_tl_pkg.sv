@@ -663,17 +663,23 @@ package pyl_tb_tl_pkg;
     if (lock != 0) tl_error($sformatf("far %s on side %0d with AxLOCK %0d", write ? "AW" : "AR", mem_side, lock));
     if (write && id != 0) tl_error($sformatf("far AW on side %0d with AWID %0h, expected 0", mem_side, id));
 
+    // A session end may drop some parts of a request whose outcome is open
     foreach (issue_pending[s][i]) begin
       idx = issue_pending[s][i];
       if (txns[idx].write != write || txns[idx].parts_issued >= txns[idx].parts) continue;
-      part_fields(idx, txns[idx].parts_issued, part_addr, part_len);
-      if (part_addr != addr || part_len != len || txns[idx].size != size ||
-          txns[idx].burst != burst || txns[idx].cache != cache || txns[idx].prot != prot ||
-          txns[idx].qos != qos || txns[idx].relaxed != user[0]) continue;
       if (!write && txns[idx].id != id) continue;
-      hit = idx;
-      pos = i;
-      break;
+      for (int unsigned k = txns[idx].parts_issued; k < txns[idx].parts; k++) begin
+        if (k != txns[idx].parts_issued && txns[idx].mode == MODE_UP) break;
+        part_fields(idx, k, part_addr, part_len);
+        if (part_addr != addr || part_len != len || txns[idx].size != size ||
+            txns[idx].burst != burst || txns[idx].cache != cache || txns[idx].prot != prot ||
+            txns[idx].qos != qos || txns[idx].relaxed != user[0]) continue;
+        hit = idx;
+        pos = i;
+        txns[idx].parts_issued = k;
+        break;
+      end
+      if (hit >= 0) break;
     end
     if (hit < 0) begin
       tl_error($sformatf("far %s on side %0d matches no request: ID %0h addr %0h len %0d size %0d burst %0d cache %0h prot %0h qos %0h user %0d",
