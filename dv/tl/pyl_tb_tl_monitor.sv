@@ -264,8 +264,8 @@ module pyl_tb_tl_monitor
         if (!link_up_i) tl_error($sformatf("%s: init sent with link_up_i low", who()));
         if (h[8] != recv && now() > recv_changed + GRACE)
           tl_error($sformatf("%s: init REPLY %0d with INIT_RECEIVED %0d", who(), h[8], recv));
-        if (h[23:16] != RX_P_HDR || h[39:24] != RX_P_DATA || h[47:40] != RX_NP_HDR || h[63:48] != RX_NP_DATA)
-          tl_error($sformatf("%s: init capacities %0d %0d %0d %0d", who(), h[23:16], h[39:24], h[47:40], h[63:48]));
+        if (h[23:16] > RX_P_HDR || h[39:24] > RX_P_DATA || h[47:40] > RX_NP_HDR || h[63:48] > RX_NP_DATA)
+          tl_error($sformatf("%s: init grants %0d %0d %0d %0d above the capacities", who(), h[23:16], h[39:24], h[47:40], h[63:48]));
         sent = 1'b1;
         for (int k = 0; k < KINDS; k++) own_last[k] = 0;
       end
@@ -346,12 +346,11 @@ module pyl_tb_tl_monitor
     rx_end_at[SIDE][mtype] = now();
     case (mtype)
       MSG_INIT: begin
-        if (was_up) begin
-          reset_session(1'b1);
-          recv = !h[8];
-        end else begin
-          recv = 1'b1;
-        end
+
+        // An answer that arrives while up is ignored, grants included
+        if (was_up && h[8]) return;
+        if (was_up) reset_session(1'b1);
+        recv         = 1'b1;
         recv_changed = now();
         cap[K_P_HDR] = h[23:16];
         cap[K_P_DAT] = h[39:24];
@@ -427,10 +426,11 @@ module pyl_tb_tl_monitor
       reset_session(1'b1);
     end else begin
 
-      // Link falls or the layer is disabled: the attempt ends
+      // Link falls or the layer is disabled: the attempt ends. INIT_RECEIVED
+      // survives CTRL.ENABLE, so only the link clears it
       if (link_q && !(link_up_i && ctrl_enable[SIDE])) begin
         link_fell = now();
-        recv      = 1'b0;
+        if (!link_up_i) recv = 1'b0;
         reset_session(1'b1);
       end
       link_q <= link_up_i && ctrl_enable[SIDE];
