@@ -480,7 +480,7 @@ package pyl_tb_tl_pkg;
   // The write may or may not have reached memory
   function automatic void make_uncertain(int idx);
     longint unsigned key;
-    if (!txns[idx].write || txns[idx].poisoned) return;
+    if (!txns[idx].write || !txns[idx].handshaken || txns[idx].poisoned) return;
     txns[idx].poisoned = 1'b1;
     for (int unsigned c = 0; c < txns[idx].ccount; c++) begin
       key = chg_key[txns[idx].cbase + c];
@@ -824,7 +824,8 @@ package pyl_tb_tl_pkg;
       if (!data_ok)
         tl_error($sformatf("RDATA beat %0d lane %0d = %02h, expected %02h, %s", n, bad_lane,
                            data[8*bad_lane+:8], exp_byte(target, base + bad_lane), txn_text(idx)));
-    end else if (resp == RESP_SLVERR && txns[idx].mode != MODE_UP && !txns[idx].late_ok && data != '0) begin
+    end else if (resp == RESP_SLVERR && txns[idx].mode != MODE_UP && !txns[idx].late_ok && data != '0 &&
+                 region_resp(region_of(txns[idx].addr)) == RESP_OKAY) begin
       tl_error($sformatf("RDATA of a session-end SLVERR beat %0d not zero, %s", n, txn_text(idx)));
     end
 
@@ -844,8 +845,10 @@ package pyl_tb_tl_pkg;
   // excused from the ordering checks, because they may be lost.
   function automatic void session_uncertain(int unsigned side);
     int idx;
+    // Requests not yet at the port take their class at their handshake
     foreach (open_txns[side][i]) begin
       idx = open_txns[side][i];
+      if (!txns[idx].handshaken) continue;
       if (txns[idx].mode == MODE_UP) begin
         txns[idx].mode = MODE_EITHER;
         make_uncertain(idx);
