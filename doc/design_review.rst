@@ -458,10 +458,11 @@ The findings are listed in the table below.
        it in the second: credits are overdrawn and a completion can be
        matched to a new read on the same tag. Found by the Murphi model.
      - Data corruption
-     - Init is answered at once and grants the credits free at that moment,
+     - Init is answered at once and grants the credits free at the first
+       init of the attempt, which every later init of the attempt repeats,
        and an end drops every message for a quiet time of 1,024 cycles after
        its own reset, so an answer to an init sent before the reset arrives
-       during it (sections 8.1 and 8.3).
+       during it (sections 6.1, 8.1 and 8.3).
      - The Murphi model ``model/tl.m``, ``unit/tl_rx`` session runs
    * - T7
      - Narrow beats packed several to a slot make a completion that the far

@@ -434,7 +434,8 @@ and ``QOS`` is 0.
 
 ``INIT`` carries the credits that the sender's receive queues grant, which are
 their capacities unless work of an ended session still waits in them (section
-8.3), and the reply bit, as listed below.
+8.3), and the reply bit, as listed below. Every init of one attempt carries
+the grants of the attempt's first init.
 
 .. list-table::
    :header-rows: 1
@@ -460,7 +461,7 @@ their capacities unless work of an ended session still waits in them (section
      - NP data credits
 
 ``CREDIT`` carries running counts, modulo 4,096, of the credits freed by the
-sender's receive queues since the sender's init of the current session:
+sender's receive queues since the first init of the sender's current attempt:
 ``P_HDR`` in bits 27:16, ``P_DATA`` in bits 43:32, ``NP_HDR`` in bits 59:48
 and ``NP_DATA`` in bits 75:64.
 
@@ -574,9 +575,12 @@ slot. Completions, init and credit updates need no credit.
 
 A transmitter's credits start at the grants of the peer's init and grow by
 the running counts of the peer's credit updates. The available credit of a
-kind is the capacity plus the last running count received minus the credits
-consumed since the peer's init, modulo 4,096. The receiver's running counts
-start at 0 when it sends its init.
+kind is the grant plus the last running count received minus the credits
+consumed since the peer's first init of the session, modulo 4,096. The
+receiver's running counts start at 0 when it sends the first init of an
+attempt. An answer sent after the end's own init repeats that init's grants
+and keeps the counts, so the peer gets the same credits whether it takes the
+answer or ignores it.
 
 6.2 Credit updates
 ------------------
@@ -761,8 +765,9 @@ work to drain (section 8.3). The quiet time after a reset therefore outlasts
 any answer to an init that the end sent before the reset: that answer leaves
 the peer within a few cycles and crosses the transport within a round trip,
 so it arrives and is dropped during the quiet time. ``QUIET_CYCLES`` assumes
-that the transport delivers within about 900 cycles while ``link_up_i`` is
-high, which a Poissy-LL link at any width does unless it retrains. A reset
+that a message sent before the reset and the answer to it both cross within
+1,024 cycles in all, about 500 cycles each way while ``link_up_i`` is high,
+which a Poissy-LL link at any width does unless it retrains. A reset
 of the layer together with its link needs no quiet time, because the link's
 restart loses every message in flight, but the layer keeps it anyway.
 
