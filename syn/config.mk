@@ -83,6 +83,13 @@ export MACRO_PLACE_HALO     = 6 6
 export PLACE_DENSITY        = 0.50
 endif
 
+# With the halos above the retry controller routed clean, but detailed routing
+# took 21.5 ps of hold from one path at the fast corner (-1.5 ps left), so its
+# hold repair keeps twice the margin
+ifeq ($(DESIGN_NAME),pyl_retry)
+export HOLD_SLACK_MARGIN    = 40
+endif
+
 # The tracker's sixteen register-file macros crowd a 40 % core, and its
 # detailed routing cleared violations slowly (887 left in the fifth pass).
 # It gets channels around every macro and a larger core.
