@@ -728,10 +728,8 @@ are listed below.
      - Both flags clear. For ``QUIET_CYCLES`` (1,024) cycles after the reset
        every received message is dropped and nothing is sent, then a new
        attempt starts
-   * - Rise of ``link_up_i``
+   * - Rise of ``link_up_i``, ``CTRL.ENABLE`` set
      - New attempt with both flags clear
-   * - ``CTRL.ENABLE`` set
-     - New attempt with ``INIT_SENT`` clear and ``INIT_RECEIVED`` kept
    * - New attempt, ``link_up_i`` high and ``CTRL.ENABLE`` set
      - Send init with ``REPLY`` equal to ``INIT_RECEIVED``, set ``INIT_SENT``
    * - Init received with ``REPLY`` 0 while the session is down
@@ -749,9 +747,8 @@ are listed below.
    * - Fall of ``link_up_i``
      - End the session, clear both flags, send nothing until a new attempt
    * - ``CTRL.ENABLE`` cleared
-     - End the session and clear ``INIT_SENT``. Send nothing until
-       ``CTRL.ENABLE`` is set. An init received meanwhile sets
-       ``INIT_RECEIVED``
+     - End the session, clear both flags, send nothing until
+       ``CTRL.ENABLE`` is set
 
 When both ends start together, both send init with ``REPLY`` 0, each answers
 the other's, goes up, and ignores the answer that follows. When one end
@@ -774,9 +771,9 @@ restart loses every message in flight, but the layer keeps it anyway.
 An end whose ``CTRL.ENABLE`` is cleared ends its session alone. The peer learns
 of it only from the init that follows when ``CTRL.ENABLE`` is set again, and
 its non-posted requests meanwhile get no completion until its completion timer
-answers them. ``INIT_RECEIVED`` survives both edges of ``CTRL.ENABLE``,
-because a peer whose init arrived before or during the disabled time waits for
-an answer and will not send it again.
+answers them. A peer that sent its init while this end was disabled waits for
+it, and answers the init that this end sends when it is enabled, so neither
+end needs to keep an init across ``CTRL.ENABLE``.
 
 8.2 Session end
 ---------------

@@ -142,14 +142,14 @@ module pyl_tl_rx_session
     stale_d          = stale_q;
 
     // New attempt or end without one. An init already requested then goes
-    // out stale and does not count as sent. An edge of the enable keeps the
-    // peer's init, which the peer will not send again.
+    // out stale and does not count as sent. A peer that waits is answered
+    // when this end opens again, so its init is not kept.
     if (link_change) begin
-      init_sent_d   = 1'b0;
-      answer_owed_d = 1'b0;
-      stale_d       = pending_q;
+      init_sent_d     = 1'b0;
+      init_received_d = 1'b0;
+      answer_owed_d   = 1'b0;
+      stale_d         = pending_q;
     end
-    if (link_rise || link_fall) init_received_d = 1'b0;
 
     // The transmitter's answer to an init request
     if (init_sent_i && pending_q) begin

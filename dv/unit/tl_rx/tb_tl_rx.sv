@@ -1162,18 +1162,16 @@ module tb_tl_rx;
     model_session = 1'b1;
     expect_no_init(20);
 
-    // Enable cleared and set again, the peer's init kept
+    // Enable cleared and set again, both flags cleared, the peer answers
     @(negedge clk);
     enable = 1'b0;
     wait_quiet();
     model_session_end();
-    expect_state(1'b0, 1'b0, 1'b1);
+    expect_state(1'b0, 1'b0, 1'b0);
     expect_no_init(60);
     @(negedge clk);
     enable = 1'b1;
-    expect_init(1'b1, 40);
-    expect_state(1'b1, 1'b1, 1'b1);
-    model_session = 1'b1;
+    bring_up();
     random_traffic(200, 0);
     final_checks(1'b1);
     if (count_end != 4 || count_start != 5) begin
@@ -1347,11 +1345,11 @@ module tb_tl_rx;
     wait_quiet();
     expect_state(1'b0, 1'b0, 1'b1);
     expect_no_init(20);
+
+    // The peer's init is not kept across the enable, and the peer answers
     @(negedge clk);
     enable = 1'b1;
-    expect_init(1'b1, 40);
-    expect_state(1'b1, 1'b1, 1'b1);
-    model_session = 1'b1;
+    bring_up();
     random_traffic(200, 0);
     wait_quiet();
 
@@ -1360,7 +1358,7 @@ module tb_tl_rx;
     enable = 1'b0;
     wait_quiet();
     model_session_end();
-    expect_state(1'b0, 1'b0, 1'b1);
+    expect_state(1'b0, 1'b0, 1'b0);
     if (count_end != 1) fail("no session end on CTRL.ENABLE cleared");
     send_init(1'b0);
     wait_quiet();
@@ -1389,9 +1387,7 @@ module tb_tl_rx;
     end
     wait_cycles(2);
     if (init_sent_flag || session_up) fail("stale init counted as sent");
-    expect_init(1'b1, 80);
-    expect_state(1'b1, 1'b1, 1'b1);
-    model_session = 1'b1;
+    bring_up();
     random_traffic(200, 0);
     final_checks(1'b1);
     if (count_start != 2 || count_end != 1) begin
