@@ -192,6 +192,7 @@ module pyl_tl_req
       .ar_ready_o   (ar_ready_o),
       .ar_i         (ar_i),
       .session_up_i (session_up_i),
+      .session_end_i(session_end_i),
       .txn_valid_o  (rd_txn_valid),
       .txn_ready_i  (rd_txn_ready),
       .txn_o        (rd_txn),

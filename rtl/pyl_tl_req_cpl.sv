@@ -58,6 +58,8 @@ module pyl_tl_req_cpl
   // Input register
   // ===========================================================================
   // The ready stays high out of reset; the intake keeps up at four slots a cycle.
+  // The unit stays busy until the ready is set, because its clock is gated off
+  // after reset and the first completion would otherwise meet a low ready.
   logic      ready_q;
   logic      in_valid_q;
   msg_beat_t in_q;
@@ -110,6 +112,16 @@ module pyl_tl_req_cpl
     end
     late = lk_state_i == 2'd2 && !lk_rx_done_i && kind_ok
         && hdr.common.tag[TAG_FIELD_W-1:TAG_W] == '0;
+
+    // A late chunk still has to lie inside its transaction. Its start is not
+    // checked, because chunks taken after the retirement are not counted.
+    if (lk_info_i.is_write) begin
+      late = late && hdr.common.last;
+    end else begin
+      late = late && hdr.common.nbeats != '0 && hdr.common.nbeats <=
+          5'(chunk_beats(lk_info_i.size)) && beat_end <= 5'(lk_info_i.axlen) + 5'd1 &&
+          hdr.common.last == (beat_end == 5'(lk_info_i.axlen) + 5'd1);
+    end
     take_new = good ? TAKE_GOOD : (late ? TAKE_LATE : TAKE_BAD);
   end
 
@@ -280,7 +292,7 @@ module pyl_tl_req_cpl
   assign unused_fields = ^{lk_info_i.lane0, lk_info_i.wrap_mask, lk_info_i.relaxed,
                            lk_info_i.burst_last, hdr.reserved_hi, hdr.reserved_lo};
 
-  assign busy_o = in_valid_q || ctx_active_q || unexpected_o;
+  assign busy_o = !ready_q || in_valid_q || ctx_active_q || unexpected_o;
 
   // ===========================================================================
   // Assertions

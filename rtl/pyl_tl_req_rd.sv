@@ -14,6 +14,7 @@ module pyl_tl_req_rd
     input  axi_ax_t ar_i,
 
     input logic session_up_i,
+    input logic session_end_i,
 
     // Transactions to the NP arbiter
     output logic    txn_valid_o,
@@ -62,6 +63,7 @@ module pyl_tl_req_rd
   // Split
   // ===========================================================================
   logic [3:0] txn_d, txn_q;
+  logic cut_d, cut_q;
   logic [           7:0] left;
   logic                  last_txn;
   logic                  go_local;
@@ -73,7 +75,7 @@ module pyl_tl_req_rd
   assign aligned = head.ax.addr & ~((ADDR_MAX_W'(1) << head.ax.size) - ADDR_MAX_W'(1));
   assign txn_addr = (txn_q == '0) ? head.ax.addr
                                   : aligned + (ADDR_MAX_W'(txn_q) << (4'(head.ax.size) + 4'd4));
-  assign go_local = head.local_answer || !session_up_i;
+  assign go_local = head.local_answer || cut_q || !session_up_i;
 
   assign txn_valid_o = head_valid && !go_local;
   assign txn_o = '{
@@ -94,20 +96,29 @@ module pyl_tl_req_rd
 
   assign head_pop = (txn_valid_o && txn_ready_i && last_txn) || (local_valid_o && local_ready_i);
 
+  // A burst cut by a session end after some of its transactions left is
+  // answered locally for the rest, even if the next session is already up.
   always_comb begin
     txn_d = txn_q;
+    cut_d = cut_q;
     if (head_pop) begin
       txn_d = '0;
+      cut_d = 1'b0;
     end else if (txn_valid_o && txn_ready_i) begin
       txn_d = txn_q + 4'd1;
+    end
+    if (session_end_i && head_valid && txn_d != '0) begin
+      cut_d = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       txn_q <= '0;
+      cut_q <= 1'b0;
     end else begin
       txn_q <= txn_d;
+      cut_q <= cut_d;
     end
   end
 
@@ -119,6 +130,8 @@ module pyl_tl_req_rd
   `PYL_ASSERT(a_entry_bound, ar_count <= 3'(AR_ENTRIES))
   `PYL_ASSERT(a_split_bound, head_valid |-> {txn_q, 4'b0000} <= 8'(head.ax.len))
   `PYL_ASSERT_KNOWN(a_known_ctrl, {ar_ready_o, txn_valid_o, local_valid_o})
+  `PYL_ASSERT(a_cut_started, cut_q |-> head_valid && txn_q != '0)
   `PYL_COVER(c_split, txn_valid_o && txn_ready_i && !last_txn)
+  `PYL_COVER(c_cut, local_valid_o && local_ready_i && cut_q && session_up_i)
 
 endmodule

@@ -105,6 +105,8 @@ module pyl_tl_req_tags
   logic [TAGS-1:0] answered_d, answered_q;
   logic [TAGS-1:0] queued_d, queued_q;
   logic [TAGS-1:0] r_done_d, r_done_q;
+  logic [TAGS-1:0] ended_d, ended_q;
+  logic [TAGS-1:0] stale_d, stale_q;
   logic [TAGS-1:0] free_vec;
 
   always_comb begin
@@ -269,7 +271,10 @@ module pyl_tl_req_tags
   logic                 retire;
 
   assign head_age = now_q - issue_q[head_q];
-  assign head_expired = !session_up_i || (cpl_timeout_i != '0 && head_age >= cpl_timeout_i);
+  // Tags of an ended session keep retiring after the next session is up,
+  // because the session can be down for fewer cycles than there are tags.
+  assign head_expired = !session_up_i || ended_q[head_q]
+                      || (cpl_timeout_i != '0 && head_age >= cpl_timeout_i);
   assign retire       = list_count_q != '0 && head_expired && !up_valid_i
                       && !(ik_active_i && ik_tag_i == head_q);
 
@@ -282,7 +287,7 @@ module pyl_tl_req_tags
       timeout_o <= 1'b0;
     end else begin
       now_q     <= now_q + TIMEOUT_W'(1);
-      timeout_o <= retire && session_up_i;
+      timeout_o <= retire && session_up_i && !ended_q[head_q];
     end
   end
 
@@ -361,6 +366,8 @@ module pyl_tl_req_tags
     answered_d = answered_q;
     queued_d   = queued_q;
     r_done_d   = r_done_q;
+    ended_d    = ended_q;
+    stale_d    = stale_q;
     chunk_mask = ((32'd1 << {up_nbeats_i, 1'b0}) - 32'd1) << {up_beat_i, 1'b0};
     chunk_resp = 32'(up_resp_i) << {up_beat_i, 1'b0};
 
@@ -370,7 +377,16 @@ module pyl_tl_req_tags
         if (state_q[t] == TAG_RETIRED) begin
           rx_done_d[t] = 1'b1;
         end
+        if (state_q[t] == TAG_OUT) begin
+          ended_d[t] = 1'b1;
+        end
       end
+    end
+
+    // A read of the ended session that reached the transmitter only after the
+    // end is sent in the next one, so its tag waits for that completion.
+    if (append_valid_i && ended_q[append_tag_i] && !info_q[append_tag_i].is_write) begin
+      stale_d[append_tag_i] = 1'b1;
     end
 
     if (up_valid_i) begin
@@ -390,7 +406,7 @@ module pyl_tl_req_tags
       state_d[head_q]    = TAG_RETIRED;
       answered_d[head_q] = 1'b1;
       queued_d[head_q]   = 1'b1;
-      if (!session_up_i) begin
+      if ((!session_up_i || ended_q[head_q]) && !stale_d[head_q]) begin
         rx_done_d[head_q] = 1'b1;
       end
     end
@@ -413,6 +429,8 @@ module pyl_tl_req_tags
       answered_d[tag_next_o] = 1'b0;
       queued_d[tag_next_o]   = 1'b0;
       r_done_d[tag_next_o]   = 1'b0;
+      ended_d[tag_next_o]    = 1'b0;
+      stale_d[tag_next_o]    = 1'b0;
     end
   end
 
@@ -422,6 +440,8 @@ module pyl_tl_req_tags
       answered_q <= '0;
       queued_q   <= '0;
       r_done_q   <= '0;
+      ended_q    <= '0;
+      stale_q    <= '0;
       for (int t = 0; t < TAGS; t++) begin
         state_q[t]    <= TAG_FREE;
         received_q[t] <= '0;
@@ -432,6 +452,8 @@ module pyl_tl_req_tags
       answered_q <= answered_d;
       queued_q   <= queued_d;
       r_done_q   <= r_done_d;
+      ended_q    <= ended_d;
+      stale_q    <= stale_d;
       state_q    <= state_d;
       received_q <= received_d;
       resp_q     <= resp_d;
@@ -505,7 +527,10 @@ module pyl_tl_req_tags
   `PYL_ASSERT(a_room_bound, room_used <= ROOM_W'(CBUF_SLOTS))
   `PYL_ASSERT(a_release_order, rs_done_i |-> state_q[rs_done_tag_i] != TAG_FREE)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {tag_avail_o, room_ok_o, arr_valid_o, busy_o})
+  `PYL_ASSERT(a_stale_ended, stale_q[head_q] |-> ended_q[head_q])
   `PYL_COVER(c_timeout, retire && session_up_i)
+  `PYL_COVER(c_ended_retire, retire && session_up_i && ended_q[head_q])
+  `PYL_COVER(c_stale_retire, retire && stale_q[head_q])
   `PYL_COVER(c_tags_exhausted, !tag_avail_o)
   `PYL_COVER(c_room_short, !room_ok_o && res_count_q != '0)
 

@@ -693,6 +693,10 @@ module tb_tl_req;
   int     p_slots;
   longint p_last_at;
   int     np_epoch;
+  longint watch_lo;
+  longint watch_hi;
+  int     watch_before;
+  int     watch_after;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -734,6 +738,11 @@ module tb_tl_req;
       if (np_valid && np_ready) begin
         if (np_beat.sop != (np_acc.size() == 0)) fail("NP sop out of place");
         if (np_beat.sop) np_epoch = drops_done;
+        if (np_beat.sop && np_beat.hdr[7:4] == 4'h6 && longint'(np_beat.hdr[127:64]) >= watch_lo
+            && longint'(np_beat.hdr[127:64]) < watch_hi) begin
+          if (drops_done == 0) watch_before++;
+          else watch_after++;
+        end
         check_count("NP", np_beat);
         if (np_beat.sop) np_acc.push_back(np_beat.hdr);
         for (int s = 0; s < int'(np_beat.count); s++) np_acc.push_back(np_beat.slots[s]);
@@ -767,6 +776,8 @@ module tb_tl_req;
   int    withheld_left;
   int    last_stamp;
   int    bogus_left;
+  bit    hold_cpl;
+  msg_s  inject_q[$];
 
   task automatic far_add(int ti, bit is_write);
     far_s f;
@@ -914,7 +925,12 @@ module tb_tl_req;
           cpl_pos += int'(cpl_beat.count) + int'(cpl_beat.sop);
         end
       end
-      if (cpl_msg.size() == 0 && session_up && !(cpl_valid && !cpl_ready)) begin
+      if (cpl_msg.size() == 0 && inject_q.size() > 0 && !(cpl_valid && !cpl_ready)) begin
+        automatic msg_s m = inject_q.pop_front();
+        cpl_msg    = m.slots;
+        cpl_stamp  = int'(p_done);
+        cpl_abort  = 0;
+      end else if (cpl_msg.size() == 0 && session_up && !hold_cpl && !(cpl_valid && !cpl_ready)) begin
         automatic int eligible[$];
         foreach (far_q[i]) begin
           automatic bit oldest = 1;
@@ -1206,8 +1222,125 @@ module tb_tl_req;
     if (lat_b > 2) fail($sformatf("completion to BVALID took %0d cycles", lat_b));
   endtask
 
+  // ===========================================================================
+  // Directed: split read cut by a session end
+  // ===========================================================================
+  task automatic make_read(int id, longint addr, int len, int size);
+    make_simple(0, addr, size, 0, '0);
+    bursts[$].id  = id;
+    bursts[$].len = len;
+    txns.delete(txns.size() - 1);
+    split_burst(bursts.size() - 1);
+  endtask
+
+  // A 126-beat read splits into 8 transactions. Four leave, the fifth waits
+  // in the output register, and the session is down for three cycles.
+  task automatic split_read_cut();
+    int bi;
+    watch_lo = 64'h10091d43;
+    watch_hi = watch_lo + 126;
+    hold_cpl = 1;
+    np_ready_pct = 100;
+    repeat (10) @(posedge clk);
+    make_read(7, watch_lo, 125, 0);
+    bi = bursts.size() - 1;
+    while (watch_before < 4) @(posedge clk);
+    np_ready_pct = 0;
+    repeat (10) @(posedge clk);
+    end_session();
+    repeat (2) @(posedge clk);
+    session_up <= 1'b1;
+    repeat (10) @(posedge clk);
+    np_ready_pct = 100;
+    hold_cpl = 0;
+    repeat (400) @(posedge clk);
+    if (watch_after > 1)
+      fail($sformatf("%0d reads of the cut burst sent after the session end", watch_after));
+    if (!bursts[bi].done) fail("cut burst not answered");
+    if (bursts[bi].beats_out != 126) fail($sformatf("cut burst got %0d beats", bursts[bi].beats_out));
+    for (int i = exp_rd.size() - 1; i >= 0; i--) if (txns[exp_rd[i]].burst == bi) exp_rd.delete(i);
+    // A later read of the same ID is carried in the new session
+    make_read(7, 64'h20000, 3, 4);
+    wait_drained(20000);
+  endtask
+
+  // ===========================================================================
+  // Directed: unexpected completions of each kind
+  // ===========================================================================
+  task automatic inject(slot_v h, int data_slots, bit counted);
+    msg_s m;
+    m.slots.push_back(h);
+    for (int i = 0; i < data_slots; i++) m.slots.push_back('0);
+    inject_q.push_back(m);
+    if (counted) unexpected_sent++;
+    while (inject_q.size() > 0 || cpl_msg.size() > 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    if (unexpected_seen != unexpected_sent)
+      fail($sformatf("%0d unexpected completions counted, %0d expected after header %s",
+                     unexpected_seen, unexpected_sent, hex(h)));
+  endtask
+
+  task automatic unexpected_kinds();
+    int rd_bi;
+    int wr_bi;
+    int rd_tag;
+    int wr_tag;
+    hold_cpl = 1;
+    np_ready_pct = 100;
+
+    // Unused tags, first thing after reset with the unit clock gated
+    repeat (30) @(posedge clk);
+    inject(make_header(1, 4'h9, 40, 3, 0, 1, 1, 0, 0, 0), 1, 1);
+    inject(make_header(0, 4'h8, 41, 3, 0, 0, 1, 0, 0, 0), 0, 1);
+
+    // One read and one non-posted write retired by the timer
+    make_read(3, 64'h3000, 3, 4);
+    rd_bi = bursts.size() - 1;
+    make_simple(1, 64'h4000, 6, 0, '1);
+    wr_bi = bursts.size() - 1;
+    while (!bursts[rd_bi].done || !bursts[wr_bi].done) @(posedge clk);
+    rd_tag = txns[bursts[rd_bi].first_txn].tag;
+    wr_tag = txns[bursts[wr_bi].first_txn].tag;
+    far_q.delete();
+
+    // Retired tags: beats outside the transaction, wrong type
+    inject(make_header(1, 4'h9, rd_tag, 3, 4, 1, 1, 0, 0, 0), 1, 1);
+    inject(make_header(2, 4'h9, rd_tag, 3, 2, 2, 0, 0, 0, 0), 2, 1);
+    inject(make_header(0, 4'h8, rd_tag, 3, 0, 0, 1, 0, 0, 0), 0, 1);
+    inject(make_header(0, 4'h8, wr_tag, 3, 0, 0, 0, 0, 0, 0), 0, 1);
+    inject(make_header(1, 4'h9, wr_tag, 3, 0, 1, 1, 0, 0, 0), 1, 1);
+
+    // The late completions themselves are dropped without a count
+    inject(make_header(4, 4'h9, rd_tag, 3, 0, 4, 1, 0, 0, 0), 4, 0);
+    inject(make_header(0, 4'h8, wr_tag, 3, 0, 0, 1, 0, 0, 0), 0, 0);
+    repeat (20) @(posedge clk);
+    if (tags_used != 0) fail($sformatf("%0d tags held after the late completions", tags_used));
+    tag_busy[rd_tag] = 0;
+    tag_busy[wr_tag] = 0;
+
+    // Outstanding tags: wrong type and a beat outside, then the real answers
+    cpl_timeout = DEF_CPL_TIMEOUT;
+    make_read(3, 64'h5000, 3, 4);
+    rd_bi = bursts.size() - 1;
+    make_simple(1, 64'h6000, 6, 0, '1);
+    wr_bi = bursts.size() - 1;
+    while (far_q.size() < 2) @(posedge clk);
+    rd_tag = txns[bursts[rd_bi].first_txn].tag;
+    wr_tag = txns[bursts[wr_bi].first_txn].tag;
+    inject(make_header(0, 4'h8, rd_tag, 3, 0, 0, 1, 0, 0, 0), 0, 1);
+    inject(make_header(1, 4'h9, wr_tag, 3, 0, 1, 1, 0, 0, 0), 1, 1);
+    inject(make_header(1, 4'h9, rd_tag, 3, 5, 1, 0, 0, 0, 0), 1, 1);
+    hold_cpl = 0;
+    wait_drained(20000);
+  endtask
+
   initial begin
     rst_n = 1'b0;
+    hold_cpl = 0;
+    watch_lo = 0;
+    watch_hi = 0;
+    watch_before = 0;
+    watch_after = 0;
     session_up = 1'b1;
     session_end = 1'b0;
     aw_valid = 1'b0;
@@ -1263,6 +1396,10 @@ module tb_tl_req;
     end else if (latency_mode != 0) begin
       measure_latency();
       wait_drained(20000);
+    end else if (test_name == "split_read_cut") begin
+      split_read_cut();
+    end else if (test_name == "unexpected_kinds") begin
+      unexpected_kinds();
     end else begin
       for (int i = 0; i < long_reads; i++) make_burst(0, 1);
       for (int i = 0; i < n_writes || i < n_reads; i++) begin
