@@ -218,3 +218,86 @@ covers one test on the netlist before placement, the transmit latency segment
 takes 6 cycles against a budget of 5, some bench bounds are the bench's own
 reading of a rule the specification gives without a figure, and the Murphi
 models leave out time, flit contents and the replay count.
+
+## Transaction layer
+
+The repository also holds the first companion block, the transaction layer
+`pyl_tl`. It carries AXI4 memory transactions between the two dies over the
+Poissy-LL slot stream, with posted, non-posted and completion ordering
+classes, separate posted and non-posted credits and completion room reserved
+by the requester. It is usable alone, on any transport that delivers messages
+of 1 to 16 slots exactly once and in order while its `link_up_i` is high, and
+`pyl_link` gives that signal on its new output `link_up_o`. Its file list is
+`rtl/pyl_tl.f`, its specification `doc/transaction_layer.rst` and its register
+header `sw/pyl_tl_regs.h`. The layer is not yet released: its known issues
+below include hangs and a data loss in reset corners, and it misses its clock
+at synthesis.
+
+```
+              +---------------------------- pyl_tl -----------------------------+
+ s_axi   <--> | tl_req (split, chunk, tags,        tl_tx (P, NP, CPL queues,    | ---> tx_axis
+ (AW W AR     |   completion buffer, timer)  --->   credits, arbiter, format)   |
+  R B)        |        ^                                   ^                    |
+              |        | completions               completions, init, credits  |
+ m_axi   <--> | tl_cpl (issue, lane placement,  <---  tl_rx (parser, session,  | <--- rx_axis
+ (AW W AR     |   response mapping)                  P and NP receive queues)  | <--- link_up_i
+  R B)        | tl_regs (APB4, counters, irq)     clock enables: busy | wake    |
+              +-----------------------------------------------------------------+
+```
+
+### Features
+
+Each feature below has passing tests in `make test`, except where a line says
+otherwise.
+
+- AXI4 subordinate and manager ports of 512 bits, every burst type and size,
+  narrow, unaligned and sparse-strobe bursts, exclusive accesses answered
+  `OKAY`
+- Every transaction crosses whole with its fields unchanged, and only INCR
+  bursts past 16 beats are split, into transactions of 16 beats
+- Data in chunks of up to 128 bytes, a strobe slot only where a chunk needs
+  it, messages packed densely into the slot stream
+- Posted writes answered at once, non-posted writes and reads answered from
+  the far die, the ordering table of the specification enforced at the
+  transmitter, the far manager port and the requester's response channels,
+  every write issued with one `AWID`
+- P and NP credits with running-count updates, 64 tags and a 512-slot
+  completion buffer reserved per transaction of at most 16 beats
+- Sessions with an init handshake, a quiet time after a reset of one end,
+  `SLVERR` answers at a session end and while no session is up, a completion
+  timer, and drops and counters for every error case
+- APB4 registers with 19 counters and a level interrupt, per-unit clock
+  gating with every unit output driven from the unit's own registers
+
+### Measured results
+
+The figures below were measured by `make test`, over two `pyl_link`
+instances and the PHY and channel model at x8 with the 33 and 34 cycle channel
+delay, except where the run is in `dv/tl`.
+
+| Figure | Target | Measured | Run |
+|---|---|---|---|
+| 128-byte posted writes, one direction | at least 45 bytes a cycle | 52.2 | `tl_sys/tput_write` |
+| 128-byte reads, one direction | at least 45 bytes a cycle | 48.4 | `tl_sys/tput_read` |
+| AR or AW handshake to first slot at `tx_axis` | at most 4 cycles | 4 | `tl_sys/latency` |
+| Last request slot at `rx_axis` to `ARVALID` or `AWVALID` | at most 4 cycles | 4 | `tl_sys/latency` |
+| Last R beat to first completion slot at `tx_axis` | at most 4 cycles | 4 | `tl_sys/latency` |
+| Last completion slot at `rx_axis` to `RVALID` or `BVALID` | at most 4 cycles | 3 | `tl_sys/latency` |
+| Units but the registers gated after the last response or message | within 16 cycles | 0 to 3 | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
+| Messages after the traffic stops | at most one credit update | 0 | `tl_sys/idle_standby` |
+| Link standby after the last response, end A and B | report | 302 and 257 cycles | `tl_sys/idle_standby` |
+| Mixed traffic both ways with byte errors, flit corruption, a width change and standby | no loss, duplicate, ordering violation or hang | none | `tl_sys/mixed_noisy` |
+
+`make elab` checks the layer as it checks the link, and `make mutants` runs
+its 30 rows (M33 to M62 of `dv/mutants.tsv`). The layer is not yet part of
+`make coverage` and `make formal`. `make model` runs its Murphi model
+(`model/tl.m`, outside CI), and `make synth-tl` synthesizes and times it.
+
+### Known issues
+
+The transaction layer's open items are listed in the Poissy-LL Verification
+Plan, section 6 (Known issues). In short: `make synth-tl` measures 777,625
+cells and -442 ps of setup slack at the slow corner, so the layer misses its
+clock and its flop-based queues are far too large, the layer has no layout,
+coverage or formal run yet, and the reset and session corners listed there
+are open.
