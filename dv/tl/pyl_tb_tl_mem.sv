@@ -320,6 +320,7 @@ module pyl_tb_tl_mem
         check_burst(1'b0, araddr_i, arlen_i, arsize_i, arburst_i);
         ar_idx = far_request(SIDE, 1'b0, arid_i, araddr_i, arlen_i, arsize_i, arburst_i, arlock_i,
                              arcache_i, arprot_i, arqos_i, aruser_i);
+        if ($test$plusargs("trace")) $display("TRACE %0d side %0d m_axi AR ID %0h addr %0h len %0d for %0d", now(), SIDE, arid_i, araddr_i, arlen_i, ar_idx);
       end
 
       // Write response
@@ -336,6 +337,7 @@ module pyl_tb_tl_mem
       if (rvalid_o && rready_i) begin
         last_r_hs = now();
         if (reads[r_cur].beat == reads[r_cur].len) begin
+          if ($test$plusargs("trace")) $display("TRACE %0d side %0d m_axi RLAST for %0d", now(), SIDE, reads[r_cur].idx);
           far_done(reads[r_cur].idx, region_resp(reads[r_cur].region));
           reads.delete(r_cur);
           r_cur = -1;

@@ -176,6 +176,7 @@ module pyl_tb_tl_mgr
           tl_error($sformatf("side %0d: R with ID %0h and no read outstanding", SIDE, id));
         end else begin
           idx = rd_out[id][0];
+          if ($test$plusargs("trace") && rlast_i) $display("TRACE %0d side %0d RLAST ID %0h resp %0d for read %0d", now(), SIDE, id, rresp_i, idx);
           check_r(idx, rdata_i, rresp_i, rlast_i);
           if (txns[idx].responded) void'(rd_out[id].pop_front());
         end
@@ -243,6 +244,7 @@ module pyl_tb_tl_mgr
       // Read address
       if (arvalid_o && arready_i) begin
         on_request(ar_cur);
+        if ($test$plusargs("trace")) $display("TRACE %0d side %0d AR %s", now(), SIDE, txn_text(ar_cur));
         rd_out[txns[ar_cur].id].push_back(ar_cur);
         last_ar_hs = now();
         ar_hs_count++;

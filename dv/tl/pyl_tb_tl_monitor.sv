@@ -88,6 +88,7 @@ module pyl_tb_tl_monitor
   // Held beat at tx
   logic        tx_hold;
   logic [580:0] tx_prev;
+  bit          trace;
 
   function automatic void reset_session(bit hard);
     sent     = hard ? 1'b0 : sent;
@@ -99,9 +100,8 @@ module pyl_tb_tl_monitor
     tx_wr[0].open = 1'b0;
     tx_wr[1].open = 1'b0;
     grace_until   = now() + GRACE;
+    if (trace) $display("TRACE %0d side %0d session end seen, link_up_i %0d", now(), SIDE, link_up_i);
   endfunction
-
-  bit trace;
 
   initial begin
     trace   = $test$plusargs("trace");
@@ -268,6 +268,11 @@ module pyl_tb_tl_monitor
           tl_error($sformatf("%s: init grants %0d %0d %0d %0d above the capacities", who(), h[23:16], h[39:24], h[47:40], h[63:48]));
         sent = 1'b1;
         for (int k = 0; k < KINDS; k++) own_last[k] = 0;
+
+        // A write started in the grace cycles after a session end has its rest
+        // dropped, so no write in progress outlives an init
+        tx_wr[0].open = 1'b0;
+        tx_wr[1].open = 1'b0;
       end
       MSG_CREDIT: begin
         counts[K_P_HDR] = h[27:16];

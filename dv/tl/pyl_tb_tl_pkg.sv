@@ -845,6 +845,7 @@ package pyl_tb_tl_pkg;
   // excused from the ordering checks, because they may be lost.
   function automatic void session_uncertain(int unsigned side);
     int idx;
+    int answered[$];
     // Requests not yet at the port take their class at their handshake
     foreach (open_txns[side][i]) begin
       idx = open_txns[side][i];
@@ -854,8 +855,13 @@ package pyl_tb_tl_pkg;
         make_uncertain(idx);
       end
       txns[idx].excused = 1'b1;
+      if (txns[idx].responded) answered.push_back(idx);
     end
     foreach (posted_open[side][i]) txns[posted_open[side][i]].excused = 1'b1;
+
+    // A posted write already answered may never reach the far port now, so it
+    // is retired here rather than at a far issue that may not come
+    foreach (answered[i]) retire(answered[i]);
   endfunction
 
   // The manager of a reset end loses its outstanding transactions
