@@ -500,6 +500,22 @@ their state is equal. The waiver holds only when the proof passes within
 before every read. Its proof passed in 44 s of processor time on one core. A
 single row can be run with ``dv/scripts/mutants.py run --only M03``.
 
+The transaction layer's 30 rows (M33 to M62) were drawn for its five units,
+six each and three of them control lines, after the units' own tests passed
+and before any run. The draw's random source was first a repeated string of
+the seed digits, which gave every pick of a unit from one file and from
+neighbouring lines, so the script now feeds ``shuf`` a SHA-256 chain of the
+seed, and the layer's rows come from that source. The link's rows stay as
+they were drawn. Three of the layer's rows are proved equivalent: M34 and M37
+by the proof above, and M43, a reset value that is never read before the
+register is loaded, by ABC's ``dsec`` on the two modules' AIGER netlists from
+reset, which the script tries when the inductive proof leaves a register
+unpaired. A row proved equivalent is not counted as a waiver. No row is waived
+without a proof. M46 and M54 survived the first run and were killed by a new
+directed test (``unit/tl_rx/rx_dropped_write``, a malformed ``P_WR`` ending a
+write in progress) and by two invariant assertions of the completer's read
+table (an invalid entry is neither a head nor a tail).
+
 6 Known issues
 ==============
 
@@ -555,9 +571,9 @@ Each open issue is listed below with its reason. The list is kept equal to
        with zero delays, before placement and buffering. The encoder's running
        CRC and check sums are reset so that the run from X stays known.
    * - Mutant table
-     - The draw took two control lines and one data line in every unit, so the
-       table holds 20 control and 10 data faults where half of each was asked
-       for (section 5).
+     - The draw took two control lines and one data line in every unit of the
+       link, so its rows hold 20 control and 10 data faults where half of each
+       was asked for (section 5). The transaction layer's rows are half each.
    * - Bench bounds read from the specification
      - Several cycle bounds of the peer and top benches are the bench's own
        reading where the specification gives a rule without a figure. The
@@ -570,3 +586,470 @@ Each open issue is listed below with its reason. The list is kept equal to
    * - Murphi models
      - They leave out time, flit contents and the replay count, and the
        replay model runs near its five-minute limit on a loaded host.
+   * - Transaction layer timing and area
+     - ``make synth-tl`` measured 777,625 cells and a worst setup slack of
+       -442.2 ps at the slow corner before placement (hold +72.6 ps slow,
+       +19.1 ps fast), so the layer misses its 333 MHz clock. The worst paths
+       run from ``rx_axis_tvalid_i`` through the receiver's room check to the
+       P queue's pointers (68 cells deep) and from the requester's AR FIFO to
+       its arrival FIFO (89 cells deep). The transmit queues (about 110,000
+       cells each), the receive NP queue (102,000), the completer (107,000)
+       and the requester's tag table (92,000) keep their storage in flops
+       with wide multiplexers. These units need pipelining and RAM-based
+       storage before a layout
+   * - Transaction layer crossings report
+     - The crossings section of ``make synth-tl`` reports 683 paths because
+       the layer's units keep their sub-modules as instances in synthesis,
+       so it counts paths between sub-modules of one unit. The unit-output
+       rule itself is checked by ``make elab``, which finds no crossing
+   * - Transaction layer sign-off not run
+     - The layer has no layout and is not yet in ``make coverage`` or
+       ``make formal``. Its proofs and coverage join once it is feature
+       complete and meets its clock
+   * - Transaction layer Murphi model
+     - ``model/tl.m`` passes with the specification's session rules, but with
+       one disturbing event per run, the quiet time as an untimed abstraction,
+       no liveness pass, and without non-posted writes, the relaxed bit,
+       multi-chunk writes and data credits (Poissy-LL Model Check, section 7)
+   * - Quiet time bound
+     - The 1,024-cycle quiet time after a reset of one end assumes that a
+       message and its answer cross the transport within that time. A link
+       that retrains in between can exceed it, and the layer has no check
+   * - Lost posted writes
+     - A posted write lost in the transport at a session end lets the posted
+       writes queued after it arrive in the next session, so a flag can land
+       without its data. ``P_LOST`` therefore counts data loss, and software
+       must treat it so
+   * - Credits of dropped messages
+     - A write that a new request of its class ends (section 4.4 of the layer's
+       specification) is dropped after it entered the receive queue, and its
+       credits do not come back to the peer in that session
+   * - Non-posted writes cut by a session end
+     - The requester answers the rest of a split read cut by a session end
+       locally, but the same case for a non-posted write burst has no test,
+       and its later transactions may be sent in the next session
+   * - Message held at a session end
+     - A request already offered on the requester's NP port at a session end
+       is taken by the transmitter after it and sent in the next session. The
+       requester answers it with ``SLVERR`` and keeps its tag retired until
+       its late completion is dropped, so no data is corrupted, but the
+       message crosses the session end
+   * - Two AXI models in the layer's benches
+     - ``dv/tl`` and ``dv/tl_sys`` were written side by side and each has its
+       own AXI4 manager and memory model
+
+7 Transaction layer bench
+=========================
+
+7.1 Structure
+-------------
+
+The bench in ``dv/tl`` connects two ``pyl_tl`` instances (A and B, default
+parameters) back to back through a stream model, one per direction. Each
+instance has an AXI4 manager model on its subordinate port, an AXI4 memory
+model on its manager port, an APB4 driver and a monitor that decodes both of
+its slot streams. Expected values come from the reference model in
+``pyl_tb_tl_pkg``, which is written from the Poissy-LL Transaction Layer
+Specification alone. Every run is on a fixed seed, has a cycle watchdog, and
+runs with assertions on.
+
+The models are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Model
+     - Function
+   * - ``pyl_tb_tl_stream``
+     - Delivers slots in order after a programmable delay (0, or 33 cycles
+       each way for the 67-cycle round trip), with random backpressure on
+       its input and random pacing and re-packing of 1 to 4 slots a beat on
+       its output. A fall of ``link_up_i`` loses every slot in flight and
+       ends a message cut in mid-delivery with an abort beat. It can also
+       cut one message of a chosen type after its header, send an abort beat
+       between messages, and inject messages
+   * - ``pyl_tb_tl_mgr``
+     - Issues AW, W and AR from queues filled by the tests, with W before,
+       with or after its AW, and random R and B backpressure. It matches
+       every B and R beat to the oldest outstanding transaction of its ID,
+       so a response out of order within an ID fails at once
+   * - ``pyl_tb_tl_mem``
+     - Byte memory with random latency, reordering of responses across
+       IDs, R interleaving across IDs, AW, W and AR backpressure, error
+       regions (SLVERR, DECERR), a region that never answers, a slow region
+       and an optional write buffer that answers bufferable writes early and
+       stores their data later, never letting a later write of the same
+       ``AWID`` overtake. It checks the AMBA AXI4 rules on every channel:
+       valid and payload held until ready, burst legality, no INCR burst
+       across 4 KB, ``WLAST`` on the last beat, strobes inside the beat's
+       lanes, ``AxLOCK`` 0, ``AWID`` 0 and at most 64 reads and 64 writes
+       outstanding
+   * - ``pyl_tb_tl_monitor``
+     - Checks the slot-stream rules at ``tx_axis`` (keep prefix, start marks,
+       ``TLAST``, beat held until ready) and decodes every message of both
+       streams: type, ``LEN`` per type, class, tag range, chunk fields,
+       narrow padding, strobe slots, completion fields against the request
+       that the peer sent, reuse of an outstanding tag, messages outside a
+       session, credits never overdrawn given the peer's init capacities and
+       credit updates, and no credit update without a freed credit
+   * - ``pyl_tb_tl_apb``
+     - APB4 transfers, used for status, counters, ``CPL_TIMEOUT``,
+       ``CTRL.ENABLE`` and the interrupt registers
+   * - ``pyl_tb_tl_pkg``
+     - Reference model: the outcome class of each request at its handshake
+       (session up, down, or either around a session end), the expected
+       ``BRESP``, ``RRESP`` and ``RDATA`` on the valid lanes of every beat
+       (section 3 and section 9 of the specification), the split of long
+       INCR bursts, the fields of every AW and AR at the far port, and every
+       byte of both memories at the end of a run
+
+7.2 Ordering checks
+-------------------
+
+The reference model checks the rules of section 5 on every run. An NP
+request that is not relaxed must not reach the far manager port before every
+posted write answered at its requester before the NP handshake has its
+``BRESP`` there. A completion that is not relaxed must not be returned on R
+or B before every posted write that the far end answered before it issued the
+request has its ``BRESP`` at this end's manager port. Requests of one ID are
+issued at the far port in request order, and posted writes in AW order.
+Writes that a session end may have lost are excused from these checks, and
+the bytes they touch accept the old or the new value.
+
+The producer-consumer test runs the two patterns of section 5.2 in both
+directions. In the first, one die posts data and then a flag to the other
+die's memory, and the flag must never be seen there before the data. In the
+second, one die posts data to the other die's memory and sets a flag in its
+own memory, and when the other die reads the new flag over the link, the data
+must already be in its memory.
+
+7.3 Tests
+---------
+
+The tests are listed below. Each is one line of ``dv/tl/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks
+   * - ``burst_types``
+     - Every burst type and size, aligned and unaligned, INCR up to 256
+       beats, WRAP 2 to 16, FIXED up to 16, sparse strobes, both directions,
+       exclusive accesses answered ``OKAY``
+   * - ``mixed_random``, ``mixed_random_fast``
+     - Long mixed traffic both ways with backpressure everywhere, 16 IDs,
+       relaxed requests and error regions, at 33 and 0 cycles each way: no
+       loss, no duplicate, no ordering violation, no hang
+   * - ``mixed_drops``
+     - Mixed traffic with link drops and resets of each end
+   * - ``credits_exhausted``
+     - Far memory stalled until the receive queues fill. The posted and
+       read messages sent meanwhile stay within the queue capacities
+   * - ``cbuf_full``
+     - R held low while 16-beat reads arrive. At most 8 reads of 64 slots
+       are sent into the 512-slot completion buffer
+   * - ``tags_exhausted``
+     - 100 reads at a slow memory. ``STATUS.TAGS_USED`` reaches 64
+   * - ``session_drop``
+     - ``link_up_i`` low at both ends in mid-traffic. Requests while down
+       are answered ``SLVERR`` with read data 0 and nothing is sent. The
+       longest answer delay is reported. ``SESSION_END`` counts one end per
+       side
+   * - ``reset_a``, ``reset_b``
+     - Reset of one end alone in mid-traffic. An AR raised in the first
+       cycle after reset is accepted by the second cycle and answered
+       ``SLVERR``, and an APB read set up in that cycle has no wait state
+   * - ``timeout``
+     - Reads to a target that never answers, ``CPL_TIMEOUT`` 300: answered
+       ``SLVERR`` between 300 and 2 x 300 + 16 cycles, ``TIMEOUT`` counted,
+       interrupt raised and cleared, then normal reads
+   * - ``late_completion``
+     - Reads and writes slower than the timeout. The late completions are
+       dropped, ``UNEXPECTED`` stays 0
+   * - ``unexpected_cpl``
+     - Injected completions for idle tags and a message of unknown type:
+       ``UNEXPECTED``, ``MALFORMED`` and ``PROTO_ERR``
+   * - ``far_errors``
+     - Reads and non-posted writes to ``SLVERR`` and ``DECERR`` regions,
+       carried back and counted per beat
+   * - ``p_failed``
+     - Posted writes to error regions: ``OKAY`` at the requester,
+       ``P_FAILED`` and its interrupt at the far end
+   * - ``abort``
+     - A posted write cut after its header is counted once as ``ABORTED``
+       and leaves memory unchanged. An abort beat between messages is
+       ignored
+   * - ``idle``
+     - After traffic, every unit but the registers gated within 16 cycles
+       of the last transfer at any port, and no message for 3,000 cycles
+   * - ``latency``
+     - The four paths of section 7.5 for reads and non-posted writes, each
+       at most 4 cycles
+   * - ``throughput_write``, ``throughput_read``
+     - 1,200 transactions of 128 bytes one way at 33 cycles each way.
+       Reports bytes per cycle against the stream model's ceiling of 64
+   * - ``producer_consumer``
+     - The patterns of section 7.2 under background traffic
+   * - ``apb_ctrl``
+     - ID, ``CPL_TIMEOUT`` and ``CTRL.ENABLE``: requests answered at once
+       while disabled, and a new session after enabling
+   * - ``t1_reset_tags``
+     - Reset of A alone with reads outstanding at a slow far target and
+       posted writes queued at B, then new reads at once on the same tags.
+       No old data is delivered, and the queued posted writes are issued
+   * - ``t2_timeout_tags``
+     - 80 probes at a target slower than the timeout, then normal reads
+   * - ``t3_device_bursts``
+     - Device INCR, WRAP and FIXED bursts up to 16 beats, every size:
+       exactly one AW or AR each at the far memory with unchanged fields
+   * - ``t4_write_buffer_order``
+     - Bufferable then non-bufferable writes of one ID to one far device
+       behind a write buffer that answers early and delays the data.
+       Arrival order per ID is kept
+   * - ``t5_read_256``
+     - 256-beat narrow reads and 64-beat full-width reads amid other reads
+   * - ``np_write_pair``
+     - Two non-posted writes of different IDs completing back to back,
+       each answered within 500 cycles
+
+7.4 Corner cases
+----------------
+
+The corner cases covered are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Test
+   * - INCR split at 16 beats from an unaligned address
+     - ``burst_types``, ``t5_read_256``
+   * - W before its AW at both AXI4 ports
+     - every test
+   * - Read data interleaved across IDs at the far port
+     - ``mixed_random``
+   * - Message cut by a link drop in mid-delivery
+     - ``session_drop``, ``mixed_drops``
+   * - Access in the first cycle after reset
+     - ``reset_a``, ``reset_b``
+   * - Tag of a timed-out read wanted by a new read
+     - ``t2_timeout_tags``
+   * - Stale completion of an ended session
+     - ``t1_reset_tags``
+   * - Read of a flag before its posted data has reached memory
+     - ``producer_consumer``
+   * - Write buffer with a later device write of the same ID
+     - ``t4_write_buffer_order``
+
+7.5 Bench rules taken from the specification
+--------------------------------------------
+
+Some checks need a reading of the specification that it does not state in
+one place. The bench uses the readings below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Rule
+     - Reading
+   * - Latency of section 7.5
+     - Counted in clock edges from the edge that samples the first event to
+       the edge that samples the second. With four register stages a path
+       measures 4
+   * - Last response before clock gating (section 13)
+     - The last transfer on any port of the instance, the slot streams
+       included, because credit updates follow the last AXI4 response
+   * - Late completion of a retired tag (section 9)
+     - Dropped without ``UNEXPECTED``, which counts only tags neither
+       outstanding nor retired
+   * - Receiver reset in mid-message
+     - The stream model drops the rest of the message up to the next start,
+       because a receiver that was reset never saw its start
+   * - Timeout bound
+     - Measured from the request handshake, with 4 cycles for queuing and
+       only for probes that found a free tag
+   * - First cycle after reset (section 2.2)
+     - Reset is released after a rising edge, so the earliest AXI4 valid is
+       set at the next edge. A transfer offered then is accepted in the
+       second cycle at the latest, 3 edges after the release
+   * - Posted or non-posted (section 3.3)
+     - A write answered in the cycle of a later write's AW handshake, and a
+       write answered locally for a session end, leave the class of later
+       writes of that ID open, and such writes are left out of the ordering
+       checks
+   * - Answer while the session is down (section 8.3)
+     - No bound is given for "at once", so the delay is reported and not
+       checked
+
+8 Transaction layer system bench
+================================
+
+The system bench (``dv/tl_sys``, top module ``tb_tl_sys``) runs two
+``pyl_tl`` instances over two ``pyl_link`` instances and the PHY and channel
+model of the link benches, with the channel delays of 33 and 34 cycles that
+give the 200 ns round trip. Each layer's ``tx_axis`` feeds its link's
+``s_axis``, the link's ``m_axis`` feeds the layer's ``rx_axis`` with the abort
+bit in ``TUSER[4]``, and each link's ``link_up_o`` drives its own layer's
+``link_up_i``. A reset of one end resets its link, its layer and the models
+on both of its AXI4 ports together, as the Poissy-LL Transaction Layer
+Specification, section 8.4, requires.
+
+8.1 Models and checks
+---------------------
+
+The bench holds the models below. Expected values come from the
+specifications alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Model
+     - Function
+   * - ``tb_tl_sys_mgr``
+     - AXI4 manager on each subordinate port, with the reference memory of
+       the far die. It issues bursts of every type and size, narrow and
+       unaligned, with sparse strobes, several IDs, bufferable or not, and
+       exclusive accesses of the legal shapes. It checks every B and R
+       against the reference memory, the same-ID order, ``RLAST`` and the
+       response code (``OKAY`` only, or ``SLVERR`` with data 0 around a
+       session end)
+   * - ``tb_tl_sys_mem``
+     - AXI4 memory on each manager port, with ready, read latency, jitter and
+       R interleaving across IDs as settings. It checks that every
+       transaction arrives exactly once with its fields unchanged, split at
+       16 beats as section 3.1 states, with ``AWID`` and ``AxLOCK`` 0 and
+       no strobe outside a beat's lanes
+   * - ``tb_tl_sys_mon``
+     - Message monitor of each slot stream, which records the type, header
+       and cycles of every message for the latency and idle figures
+   * - ``pyl_tb_apb``
+     - Register access to both links and both layers
+
+A read is queued only when no write in flight touches its lines, and a write
+only when no read in flight and no write of another ID touches them. Each
+read therefore has exactly one expected value, while a read issued after a
+posted write's early ``BRESP`` still must return the new data. Relaxed reads
+go to a window that is never written, because they may pass posted writes.
+
+8.2 Tests
+---------
+
+The runs of ``tests.txt`` are listed below. Every run has a cycle watchdog,
+ends with the check that no transaction is missing at either far port, and
+reads the error counters of both layers and links.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Run
+     - Content
+   * - ``tput_write``
+     - 1,600 posted 128-byte writes from A as fast as the port takes them,
+       always-ready far memory. Bytes a cycle of W data at B's manager port
+       over the middle 62% of the run, target 45 (section 7.5)
+   * - ``tput_read``
+     - 1,600 reads of 128 bytes from A, far memory latency 4 cycles. Bytes a
+       cycle of R data at A's subordinate port, target 45
+   * - ``latency``
+     - Eight single reads, posted writes and non-posted writes on an idle
+       session. End-to-end cycles and the share of each layer and link
+       against section 7.5 (4 cycles) and the Poissy-LL Interface
+       Specification, section 10.2 (24 cycles)
+   * - ``mixed_clean``, ``mixed_short``
+     - Random traffic in both directions on a clean channel, the second
+       without bursts past 16 beats
+   * - ``mixed_noisy``
+     - 8,000 random requests each way with byte errors at 1e-4 and flit
+       corruption at 1e-3, a width change to x2 and back during traffic,
+       and a standby period followed by more traffic
+   * - ``idle_standby``
+     - Random traffic, then no traffic: units other than the registers gated
+       within 16 cycles of the last response (section 13), no message but
+       one credit update after it, both links in standby within their idle
+       count plus 32 cycles
+   * - ``peer_reset_a``, ``peer_reset_b``
+     - Reset of one end in mid-traffic, with an AR and register reads in the
+       first cycle after the release. The other end's ``link_up_o`` falls,
+       its requests are all answered, both sessions restart, and new traffic
+       completes exactly
+   * - ``cross_order``, ``cross_order_chunks``, ``np_write_chunks``
+     - Directed steps: a posted write from B, then a read and a non-posted
+       write from A, with one-chunk and two-chunk writes, and the two-chunk
+       write without the posted write
+   * - ``*_posted``
+     - The noisy, idle and reset runs on other seeds with every write
+       bufferable and no burst past 16 beats
+
+8.3 Results
+-----------
+
+The figures below were measured on the seeds of ``tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Figure
+     - Measured
+     - Target
+   * - Posted write throughput, bytes a cycle
+     - 52.2
+     - 45
+   * - Read throughput, bytes a cycle
+     - 48.4
+     - 45
+   * - Read round trip under load, mean cycles
+     - 179
+     - report
+   * - AR handshake to first slot at ``tx_axis``
+     - 4
+     - 4
+   * - AW handshake to first slot, posted and non-posted
+     - 4 and 4
+     - 4
+   * - Last request slot at ``rx_axis`` to ``ARVALID`` or ``AWVALID``
+     - 4
+     - 4
+   * - Last R beat to first completion slot at ``tx_axis``
+     - 4
+     - 4
+   * - Last completion slot at ``rx_axis`` to ``RVALID`` or ``BVALID``
+     - 3
+     - 4
+   * - Link share, request and completion
+     - 16
+     - 24
+   * - AR at A to ``ARVALID`` at B, last R beat at B to ``RVALID`` at A
+     - 56 and 58
+     - report
+   * - Units gated after the later of the last response and the last
+       message received, ``idle_standby`` and ``idle_standby_posted``
+     - 0 to 3
+     - 16
+   * - Units gated after the last response alone, ``idle_standby_posted``
+     - 30
+     - report
+   * - Standby after the last response, end A and end B
+     - 302 and 257
+     - report
+   * - Width change under noisy traffic, x8 to x2 and x2 to x8, cycles
+     - 147 to 153 and 225 to 243
+     - report
+   * - Flits corrupted in ``mixed_noisy`` and ``mixed_noisy_posted``, and
+       retransmissions at A and B
+     - 25 to 29, 19 to 21 and 7 to 11
+     - report
+   * - Peer reset to ``link_up_o`` low at the other end, cycles
+     - 118 to 119
+     - report
+   * - Peer reset to both sessions up again, cycles, with the 1,024-cycle
+       quiet time
+     - 1,151 to 1,156
+     - report

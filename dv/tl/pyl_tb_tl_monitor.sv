@@ -431,13 +431,14 @@ module pyl_tb_tl_monitor
       reset_session(1'b1);
     end else begin
 
-      // Link falls or the layer is disabled: the attempt ends. INIT_RECEIVED
-      // survives CTRL.ENABLE, so only the link clears it
+      // Link falls or the layer is disabled: the attempt ends and both init
+      // flags clear, and they clear again when a new attempt opens
       if (link_q && !(link_up_i && ctrl_enable[SIDE])) begin
         link_fell = now();
-        if (!link_up_i) recv = 1'b0;
+        recv = 1'b0;
         reset_session(1'b1);
       end
+      if (!link_q && link_up_i && ctrl_enable[SIDE]) recv = 1'b0;
       link_q <= link_up_i && ctrl_enable[SIDE];
 
       // Transmit beats
