@@ -18,8 +18,9 @@ original with Yosys instead, and the waiver holds only when that proof passes
 within the time limit."""
 
 import argparse
-import hashlib
 import concurrent.futures as futures
+import hashlib
+import os
 import pathlib
 import re
 import shutil
@@ -273,8 +274,10 @@ def run_one(row, args, waived):
         cmd += ["--jobs", str(args.build_jobs)]
     if test != "-":
         cmd += ["--only", test]
-    # The copy's runner resolves paths from the copy's root
-    result = subprocess.run(cmd, cwd=work, capture_output=True, text=True)
+    # The copy's runner resolves paths from the copy's root. Each row builds
+    # its bench anew and runs one test, so the compiler's fast setting pays
+    env = dict(os.environ, PYL_SIM_OPT="-O0")
+    result = subprocess.run(cmd, cwd=work, capture_output=True, text=True, env=env)
     out = result.stdout
     if "no test matched" in out:
         return ident, "error", f"no test {test} in {bench}"

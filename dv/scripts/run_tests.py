@@ -19,7 +19,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 VERILATOR_FLAGS = [
     "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique",
-    "-Irtl", "-Idv/tb", "-CFLAGS", "-O1", "--output-split", "20000",
+    "-Irtl", "-Idv/tb", "-CFLAGS", os.environ.get("PYL_SIM_OPT", "-O1"), "--output-split", "20000",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
