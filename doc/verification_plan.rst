@@ -586,6 +586,15 @@ Each open issue is listed below with its reason. The list is kept equal to
    * - Murphi models
      - They leave out time, flit contents and the replay count, and the
        replay model runs near its five-minute limit on a loaded host.
+   * - ``tl/t1_reset_tags`` fails (hang)
+     - After a reset of one end, the other end's completer treats every
+       transaction it takes while reads of the ended session are still
+       outstanding as stale, because its drain flag lasts until the manager
+       port is idle. Since an init is answered without waiting for that
+       drain, the first reads of the new session reach it behind the slow
+       stale reads, their completions are discarded, and they are never
+       answered. The completer needs to mark stale only what the receiver
+       handed over before the session end
    * - Transaction layer timing and area
      - ``make synth-tl`` measured 777,625 cells and a worst setup slack of
        -442.2 ps at the slow corner before placement (hold +72.6 ps slow,
