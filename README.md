@@ -11,8 +11,9 @@ status and counters.
 
 This is release 1.0. Every feature below is built and passes its tests, and
 no data corruption or hang is known. Seven of the eleven unit layouts pass
-`make pnr`. The layouts of `pyl_tx_packer`, `pyl_rx_decoder`, `pyl_retry` and
-`pyl_rx_tracker` did not finish detailed routing and are listed with their
+`make pnr`. The layouts of `pyl_tx_packer`, `pyl_rx_decoder` and
+`pyl_rx_tracker` did not finish detailed routing, and `pyl_retry` routed
+clean but misses hold at the fast corner by 1.5 ps. They are listed with their
 best figures under Timing sign-off and in the known issues.
 
 ```
@@ -186,17 +187,19 @@ entered the config, and their hold slack is positive without it. The
 unpacker's core is sized by its 4,504 pins (15% utilization), because pin
 placement failed on a 40% and a 20% core.
 
-The units below did not reach the end of detailed routing. Detailed routing
-of these units needs 8 to 14 GB each and one to three hours, and runs that
+The units below are not clean. Three did not reach the end of detailed
+routing, which needs 8 to 14 GB each and one to three hours, and runs that
 could not finish in the time available were stopped to give the machine to the
-others. A stopped run was resumed from its saved global route. The slack of
+others. A stopped run was resumed from its saved global route, and the slack of
 each was timed on its last finished stage with placement parasitics.
+`pyl_retry` routed and misses hold at the fast corner by 1.5 ps on one path,
+timed on the routed design.
 
 | Unit | Cells at synthesis, macros | Core area (um2) | Last stage | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Attempts and outcome |
 |---|---|---|---|---|---|---|---|---|
 | `pyl_tx_packer` | 51,884, 0 | 18,415 | global route | 391.9 | 80.0 | 650.3 | 22.7 | Two. The first missed the flit output budget (-136 ps). The second, with the registered flit output, was stopped at the start of detailed routing. |
 | `pyl_rx_decoder` | 37,884, 0 | 18,532 | global route | 621.7 | 57.7 | 767.3 | 20.4 | Two, both stopped in detailed routing. The second, resumed once from its global route, reached 60% of the first pass with 3,936 violations at 12.5 GB and was stopped so that two smaller units could route. |
-| `pyl_retry` | 10,888, 2 | 17,396 | global route | 262.1 | 53.6 | 562.8 | 20.0 | Two. The first failed hold repair on the RAM write data under the former unit-port minimum delays. The second ran out of memory in the third pass of detailed routing, with 386 violations left. |
+| `pyl_retry` | 10,888, 2 | 17,396 | routed | 270.5 | 45.0 | 549.2 | -1.5 | Three. The first failed hold repair on the RAM write data under the former unit-port minimum delays. The second ran out of memory in the third pass of detailed routing, with 386 violations left. The third, with 6 um macro halos and a placement density of 0.50, routed every net with no DRC violation, but detailed routing took 21.5 ps from one hold path at the fast corner. The config now keeps a 40 ps hold margin for this unit. |
 | `pyl_rx_tracker` | 14,904, 16 | 15,926 | global route | 279.9 | 50.6 | 502.3 | 18.7 | Two. The first was stopped in the first pass of detailed routing. The second, resumed from the global route, left 10,921, 3,223, 2,897 and 1,045 violations after passes one to four and was stopped in the fifth with 887. |
 
 `make gatesim` (outside CI) ran two instances of the synthesized netlist of
