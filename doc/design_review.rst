@@ -517,7 +517,7 @@ The ``tl/`` and ``unit/`` runs named above belong to ``make test``. All of
 them pass except ``tl/t1_reset_tags``, which still fails and is listed in the
 known issues of the Poissy-LL Verification Plan: the completer marks the first
 reads of a new session stale while older reads of the ended session are still
-outstanding at a slow far target, so rows T1 and T9 are covered only in part.
+outstanding at a slow far target, so row T1 is covered only in part.
 The Murphi model ``model/tl.m`` (rows T1, T6, T10 and T11) passes in
 ``make model``, outside CI, at the reduced size and with the abstractions
 stated in the Poissy-LL Model Check, section 7.
