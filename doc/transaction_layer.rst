@@ -286,7 +286,9 @@ its last transaction is in the transmit P queue. Every other write burst is
 non-posted: each of its transactions carries a tag, and its ``BRESP`` is the
 worst response of its transactions, in the order ``DECERR``, ``SLVERR``,
 ``OKAY``. The choice is made once per burst at its AW handshake and keeps the
-write responses of one ID in order. Reads are non-posted.
+write responses of one ID in order. The requester follows up to eight IDs
+with non-posted writes outstanding, and an AW that would need a ninth waits.
+Reads are non-posted.
 
 4 Messages
 ==========
@@ -875,7 +877,9 @@ Every error case and its answer are listed below.
    * - Request or completion outside a session
      - Dropped, ``NO_SESSION`` counted
 
-The completion timer is off while ``CPL_TIMEOUT`` is 0. Otherwise a non-posted
+A late completion of a retired tag, with its fields matching the retired
+transaction, is dropped without a count. The completion timer is off while
+``CPL_TIMEOUT`` is 0. Otherwise a non-posted
 transaction whose last completion has not arrived is answered with ``SLVERR``
 no earlier than ``CPL_TIMEOUT`` cycles and no later than 2 x ``CPL_TIMEOUT`` +
 16 cycles after its request message was queued. The answers keep the order of
