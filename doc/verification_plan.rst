@@ -528,17 +528,16 @@ Each open issue is listed below with its reason. The list is kept equal to
 
    * - Item
      - Reason
-   * - Layouts not finished
+   * - Layouts not clean
      - ``pyl_lane_rx``, ``pyl_lane_tx``, ``pyl_link_ctrl``, ``pyl_pwr_mgr``,
-       ``pyl_regs``, ``pyl_rx_unpacker`` and ``pyl_tx_encoder`` pass
-       ``make pnr``. ``pyl_tx_packer``, ``pyl_rx_decoder`` and
-       ``pyl_rx_tracker`` did not reach the end of detailed routing after two
+       ``pyl_regs``, ``pyl_rx_tracker``, ``pyl_rx_unpacker`` and
+       ``pyl_tx_encoder`` pass ``make pnr``. ``pyl_tx_packer`` and
+       ``pyl_rx_decoder`` did not reach the end of detailed routing after two
        attempts each. Their detailed routing needs 8 to 14 GB and one to three
        hours, and the runs were stopped on a machine shared with other
        layouts. Each has positive setup and hold slack at both corners on its
        last finished stage (the README gives the figures and the attempts).
-       The tracker's second run was stopped in its fifth pass with 887
-       violations left. ``pyl_retry``'s third attempt, with wider macro
+       ``pyl_retry``'s third attempt, with wider macro
        halos, routed every net with no DRC violation, but its hold slack at
        the fast corner is -1.5 ps on one path after detailed routing, and the
        config now keeps 40 ps of hold margin for it.
