@@ -118,12 +118,15 @@ no other NAK, replay timeout or retrain replay arrives while the NAKed flit
 waits. `make formal-deep`, outside CI, reaches a sequence wrap with the window
 full at cycle 66 of the reduced size.
 
-`make mutants` kills 29 of the 30 deliberate one-line faults of
-`dv/mutants.tsv`, each by the test its row names. The remaining row (M03, a
-default value that the packer overwrites before every read) is listed in
-`dv/mutants_waived.txt`, and `make mutants` proves it equivalent to the
-original design with Yosys (`equiv_struct` and `equiv_induct`) instead of
-simulating it. The proof must pass within 300 s of processor time.
+`make mutants` kills 29 of the link's 30 deliberate one-line faults of
+`dv/mutants.tsv` (M01 to M32), each by the test its row names. The remaining
+row (M03, a default value that the packer overwrites before every read) is
+listed in `dv/mutants_waived.txt`, and `make mutants` proves it equivalent to
+the original design with Yosys (`equiv_struct` and `equiv_induct`) instead of
+simulating it. The proof must pass within 300 s of processor time. The
+transaction layer's 30 rows (M33 to M62) give 27 killed and three proved
+equivalent, one of them (M43, a reset value that is never read) by ABC's
+`dsec` from reset.
 
 ## Sign-off runs
 
@@ -133,10 +136,10 @@ The table below gives the latest result of every make target.
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang clean on the behavioural and the macro build, three waivers with reasons in `rtl/lint/waivers.vlt` |
 | `make elab` | yes | No latch besides the ten clock gates, no loop, no undriven or multiply driven net, no unit output reached from a unit input |
-| `make test` | yes | 163 runs pass, none listed as a known failure |
+| `make test` | yes | 264 runs pass, and `tl/t1_reset_tags` fails as a listed known failure of the transaction layer |
 | `make coverage` | yes | 99.6% line/block, 99.2% branch, every cover point hit |
 | `make formal` | yes | Unbounded at the reduced size, bounded at the shipped size (above) |
-| `make mutants` | yes | 29 of 30 killed, one proved equivalent |
+| `make mutants` | yes | 56 of 60 killed, four proved equivalent |
 | `make model` | no | Both Murphi models passed when last run (3,732,136 and 2,176,789 states, Poissy-LL Model Check, section 3), and they have not changed since |
 | `make synth` | no | 170,327 cells, no failing path, no path through a unit (below) |
 | `make pnr` | no | 8 of 11 units clean, 2 not finished, 1 routed with a 1.5 ps hold miss (below) |
