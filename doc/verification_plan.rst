@@ -645,6 +645,12 @@ Each open issue is listed below with its reason. The list is kept equal to
        requester answers it with ``SLVERR`` and keeps its tag retired until
        its late completion is dropped, so no data is corrupted, but the
        message crosses the session end
+   * - CI time
+     - ``.ci/run`` took 30 minutes on the 8-core build host while a layout ran
+       beside it, with 117 minutes of processor time, so it needs about an hour
+       on a 2-core machine, above the half-hour aim. The transaction layer's
+       benches and its 30 mutant rows, each of which builds its unit bench,
+       add about half of that
    * - Two AXI models in the layer's benches
      - ``dv/tl`` and ``dv/tl_sys`` were written side by side and each has its
        own AXI4 manager and memory model
