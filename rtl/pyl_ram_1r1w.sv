@@ -3,9 +3,11 @@
 // =============================================================================
 
 module pyl_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 512,
-    localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH       = 256,
+    parameter  int unsigned WIDTH       = 512,
+    // Size of the whole buffer when it is split into banks of this wrapper
+    parameter  int unsigned BUFFER_BITS = DEPTH * WIDTH,
+    localparam int unsigned ADDR_W      = $clog2(DEPTH)
 ) (
     input  logic              clk_i,
     input  logic              we_i,
@@ -19,10 +21,10 @@ module pyl_ram_1r1w #(
 `ifdef PYL_ASAP7_MACROS
   localparam int unsigned MACRO_MIN_BITS = 4096;
 `else
-  localparam int unsigned MACRO_MIN_BITS = DEPTH * WIDTH;
+  localparam int unsigned MACRO_MIN_BITS = BUFFER_BITS;
 `endif
 
-  if (DEPTH * WIDTH > MACRO_MIN_BITS) begin : g_macro
+  if (BUFFER_BITS > MACRO_MIN_BITS) begin : g_macro
     // =========================================================================
     // ASAP7 fakeregfile_128x64 tiles
     // =========================================================================

@@ -30,6 +30,15 @@ export ADDER_MAP_FILE       =
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 500
 
+# The transaction layer's units hold little logic of their own beside their
+# sub-modules and would be dissolved into the top, which hides their ports
+# from the check for paths through a unit
+ifeq ($(DESIGN_NAME),pyl_tl)
+export SYNTH_KEEP_MODULES      = pyl_tl_req$$pyl_tl.u_req pyl_tl_tx$$pyl_tl.u_tx \
+                                 pyl_tl_rx$$pyl_tl.u_rx pyl_tl_cpl$$pyl_tl.u_cpl \
+                                 pyl_tl_regs$$pyl_tl.u_regs
+endif
+
 # =============================================================================
 # Corners
 # =============================================================================

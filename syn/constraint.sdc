@@ -4,7 +4,7 @@
 
 set clk_period 3000
 
-# Top-level ports of pyl_link and pyl_tl, and the unit ports wired straight to them
+# Top-level ports, and the unit ports wired straight to them
 set top_input_delay_max   900
 set top_input_delay_min   100
 set top_output_delay_max  900
@@ -24,12 +24,20 @@ set unit_input_delay_min  0
 set unit_output_delay_max 2100
 set unit_output_delay_min 0
 
-set top_port_patterns {
-  rst_ni s_axis_* m_axis_* phy_* psel_i penable_i paddr_i pwrite_i pwdata_i pstrb_i
-  pprot_i prdata_o pready_o pslverr_o irq_o link_up_o
-  s_axi_* m_axi_* tx_axis_* rx_axis_* link_up_i
-  aw_valid_* aw_ready_* aw_i aw_o w_valid_* w_ready_* w_i w_o b_valid_* b_ready_* b_i b_o
-  ar_valid_* ar_ready_* ar_i ar_o r_valid_* r_ready_* r_i r_o
+# The transaction layer's list is kept apart, because its link_up_i is a
+# top-level port there but a unit-to-unit port in the link's units
+if { [string match pyl_tl* $::env(DESIGN_NAME)] } {
+  set top_port_patterns {
+    rst_ni psel_i penable_i paddr_i pwrite_i pwdata_i pstrb_i pprot_i prdata_o
+    pready_o pslverr_o irq_o s_axi_* m_axi_* tx_axis_* rx_axis_* link_up_i
+    aw_valid_* aw_ready_* aw_i aw_o w_valid_* w_ready_* w_i w_o b_valid_* b_ready_* b_i b_o
+    ar_valid_* ar_ready_* ar_i ar_o r_valid_* r_ready_* r_i r_o
+  }
+} else {
+  set top_port_patterns {
+    rst_ni s_axis_* m_axis_* phy_* psel_i penable_i paddr_i pwrite_i pwdata_i pstrb_i
+    pprot_i prdata_o pready_o pslverr_o irq_o
+  }
 }
 
 # =============================================================================

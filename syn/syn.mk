@@ -48,11 +48,17 @@ synth: syn-flow-check
 # =============================================================================
 # Synthesis and timing of the transaction layer
 # =============================================================================
+# SYN_TL_TOP names one of its units to time that unit alone. Paths through a
+# sub-module are allowed inside a unit, so only the whole layer is checked for
+# paths through a unit.
+SYN_TL_TOP ?= pyl_tl
+
 synth-tl: syn-flow-check
 	mkdir -p $(SYN_BUILD)
-	$(call syn_flow,pyl_tl) synth
-	$(call syn_report,pyl_tl,synth,crossings)
-	grep -q "^paths through a unit 0$$" $(SYN_BUILD)/pyl_tl_synth.rpt \
+	$(call syn_flow,$(SYN_TL_TOP)) synth
+	$(call syn_report,$(SYN_TL_TOP),synth,crossings)
+	test "$(SYN_TL_TOP)" != pyl_tl \
+	  || grep -q "^paths through a unit 0$$" $(SYN_BUILD)/pyl_tl_synth.rpt \
 	  || { echo "pyl_tl: paths through a unit, see pyl_tl_synth.rpt"; exit 1; }
 
 # =============================================================================
