@@ -787,6 +787,11 @@ this end is reset, and when the peer restarts (section 8.1). At a session end:
   ``SLVERR``, whose meaning is that the outcome is unknown, in request order
   per ID. A write burst whose data is still arriving is answered once its last
   W beat is taken;
+- the transactions of a split non-posted burst that have not been sent by the
+  session end are never sent, in this session or the next. They are answered
+  with ``SLVERR`` with the rest of the burst (read data 0), and their W beats
+  are taken and discarded. A request that was waiting to be sent at the
+  session end counts as not sent;
 - non-posted requests and completions in the transmit queues are dropped;
 - posted writes in the transmit P queue are kept and sent in the next session,
   except the remaining chunks of a posted transaction whose first chunk has
