@@ -141,7 +141,7 @@ The table below gives the latest result of every make target.
 | `make formal` | yes | Unbounded at the reduced size, bounded at the shipped size (above) |
 | `make mutants` | yes | 56 of 60 killed, four proved equivalent |
 | `make model` | no | Both Murphi models passed when last run (3,732,136 and 2,176,789 states, Poissy-LL Model Check, section 3), and they have not changed since |
-| `make synth` | no | 170,327 cells, no failing path, no path through a unit (below) |
+| `make synth` | no | 169,609 cells, no failing path, no path through a unit (below) |
 | `make pnr` | no | 8 of 11 units clean, 2 not finished, 1 routed with a 1.5 ps hold miss (below) |
 | `make gatesim` | no | PASS, two netlist instances, 300 messages each way with a width change |
 
@@ -163,9 +163,12 @@ between units therefore rests on the driver's clock-to-output delay being
 larger than the skew between the two units in the assembled design.
 
 `make synth` (outside CI) synthesized the whole design for ASAP7 with the
-fakeram and fakeregfile macros: 170,327 cells, worst setup slack +1,030 ps and
-worst hold slack +75 ps at the slow corner (+1,591 ps and +28 ps at the fast
-corner) with the 3,000 ps clock, before placement. Its report lists no timed
+fakeram and fakeregfile macros: 169,609 cells, worst setup slack +743 ps and
+worst hold slack +75 ps at the slow corner (+828 ps and +28 ps at the fast
+corner) with the 3,000 ps clock, before placement. The worst setup path is the
+registered `link_up_o`, which is timed with the unit-to-unit output delay
+because the same register feeds the other units; the worst path inside a unit
+has +1,041 ps. Its report lists no timed
 path that enters and leaves one unit.
 
 The whole design is past 40,000 cells, so `make pnr` lays it out unit by unit
@@ -210,7 +213,7 @@ timed on the routed design.
 `make synth` back to back in Icarus, with the ASAP7 cell models and the
 project's macro models, every flop starting at X. Every control output was
 known from reset on, and 300 messages each way at x8, with a change to x2 and
-back, were delivered and checked by the bench (2,292 cycles, PASS, 705 s). The
+back, were delivered and checked by the bench (2,292 cycles, PASS, 897 s). The
 run uses zero delays on the netlist before placement.
 
 ## Known issues
