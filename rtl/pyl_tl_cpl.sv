@@ -85,7 +85,8 @@ module pyl_tl_cpl
   logic asm_open;
   logic p_failed;
 
-  logic draining_d, draining_q;
+  logic [1:0] held_starts_d, held_starts_q;
+  logic [1:0] stale_left_d, stale_left_q;
   logic idle_d, idle_q;
   logic [7:0] outstanding_d, outstanding_q;
 
@@ -173,14 +174,9 @@ module pyl_tl_cpl
     end
   end
 
-  // Everything taken after a session end belongs to the ended session
-  assign stale  = draining_q || session_end_i;
+  assign stale  = session_end_i || stale_left_q != '0;
 
   assign np_pop = wr_np_pop || rd_np_pop;
-
-  logic unused_fields;
-  assign unused_fields = ^{np_hdr.qos, np_hdr.strb, np_hdr.last, np_hdr.nbeats, np_hdr.beat,
-                           np_hdr.id, np_hdr.tag, np_hdr.mtype, np_hdr.len};
 
   // ===========================================================================
   // Write issue
@@ -287,7 +283,31 @@ module pyl_tl_cpl
   );
 
   // ===========================================================================
-  // Drain, idle and outstanding count
+  // Stale marking after a session end
+  // ===========================================================================
+  // The NP starts already in the input skid at a session end, and the one
+  // offered in that cycle, belong to the ended session. They are counted then
+  // and marked stale as they issue, so what follows them is issued fresh.
+  hdr_common_t np_in_hdr;
+  logic np_start_in;
+  logic np_start_pop;
+
+  assign np_in_hdr = hdr_common_t'(np_beat_i.hdr[$bits(hdr_common_t)-1:0]);
+  assign np_start_in  = np_valid_i && np_beat_i.sop
+                        && (np_in_hdr.mtype == MSG_NP_WR || np_in_hdr.mtype == MSG_NP_RD);
+  assign np_start_pop = np_pop && np_head.sop
+                        && (np_hdr.mtype == MSG_NP_WR || np_hdr.mtype == MSG_NP_RD);
+
+  always_comb begin
+    held_starts_d = held_starts_q + 2'(np_start_in && np_ready_o) - 2'(np_start_pop);
+    stale_left_d  = stale_left_q - 2'(np_start_pop && stale_left_q != '0);
+    if (session_end_i) begin
+      stale_left_d = held_starts_d + 2'(np_start_in && !np_ready_o);
+    end
+  end
+
+  // ===========================================================================
+  // Idle and outstanding count
   // ===========================================================================
   logic state_empty;
   logic [8:0] total;
@@ -300,26 +320,18 @@ module pyl_tl_cpl
   // registered flag wrong in the next cycle.
   assign idle_d = state_empty && !p_valid_i && !np_valid_i && !b_valid_i && !r_valid_i;
 
-  always_comb begin
-    draining_d = draining_q;
-    if (state_empty) begin
-      draining_d = 1'b0;
-    end
-    if (session_end_i) begin
-      draining_d = 1'b1;
-    end
-  end
-
-  assign total         = 9'(write_count) + 9'(read_count);
+  assign total = 9'(write_count) + 9'(read_count);
   assign outstanding_d = total[8] ? 8'd255 : total[7:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      draining_q    <= 1'b0;
+      held_starts_q <= '0;
+      stale_left_q  <= '0;
       idle_q        <= 1'b1;
       outstanding_q <= '0;
     end else begin
-      draining_q    <= draining_d;
+      held_starts_q <= held_starts_d;
+      stale_left_q  <= stale_left_d;
       idle_q        <= idle_d;
       outstanding_q <= outstanding_d;
     end
@@ -333,12 +345,18 @@ module pyl_tl_cpl
   assign busy_o = !p_ready_o || !np_ready_o || !b_ready_o || !r_ready_o
                   || p_head_valid || np_head_valid || b_head_valid || r_held
                   || wr_active || aw_valid_o || w_valid_o || ar_valid_o || !emit_empty
-                  || p_failed || same_head_q || (state_empty && (!idle_q || draining_q))
+                  || p_failed || same_head_q || (state_empty && !idle_q) || stale_left_q != '0
                   || outstanding_q != outstanding_d;
 
   assign idle_o = idle_q;
   assign outstanding_o = outstanding_q;
   assign events_o = '{p_failed: p_failed};
+
+  logic unused_fields;
+  assign unused_fields = ^{np_hdr.qos, np_hdr.strb, np_hdr.last, np_hdr.nbeats, np_hdr.beat,
+                           np_hdr.id, np_hdr.tag, np_hdr.len, np_in_hdr.qos, np_in_hdr.relaxed,
+                           np_in_hdr.strb, np_in_hdr.last, np_in_hdr.nbeats, np_in_hdr.beat,
+                           np_in_hdr.id, np_in_hdr.tag, np_in_hdr.len};
 
   // ===========================================================================
   // Assertions
@@ -350,7 +368,10 @@ module pyl_tl_cpl
   `PYL_ASSERT(a_idle_means_empty, idle_o |-> (write_count == '0 && read_count == '0 && !wr_active))
   `PYL_ASSERT_KNOWN(a_known_ctrl, {aw_valid_o, w_valid_o, b_ready_o, ar_valid_o, r_ready_o,
                                    p_ready_o, np_ready_o, cpl_valid_o, idle_o, busy_o})
+  `PYL_ASSERT(a_held_starts, held_starts_q <= 2'd2)
+  `PYL_ASSERT(a_stale_left_held, stale_left_q <= held_starts_q + 2'(np_start_in))
   `PYL_COVER(c_stale_issue, push && push_stale)
+  `PYL_COVER(c_fresh_behind_stale, np_start_pop && stale_left_q == 2'd1)
   `PYL_COVER(c_np_waits, np_head_valid && np_head.sop && !np_go)
 
 endmodule

@@ -163,6 +163,7 @@ module tb_tl_cpl;
   bit    one_at_a_time;
   bit    shape_128;
   int    session_end_at;
+  int    quick_ends;
   int    reset_at;
   int    errors;
 
@@ -490,6 +491,10 @@ module tb_tl_cpl;
         np_pos++;
       end
       if (np_cur != null && np_pos == np_cur.beats.size()) np_cur = null;
+
+      // The receiver flushes a request not yet offered at a session end
+      if (session_end && np_cur != null && np_pos == 0 && !np_valid) np_cur = null;
+
       if (!np_valid || np_ready) begin
         np_valid <= 1'b0;
         if (np_cur == null && np_pend.size() > 0 && !np_stop
@@ -1085,6 +1090,28 @@ module tb_tl_cpl;
     np_order.delete();
   endtask
 
+  // Session end without a drain: requests of the next session follow at once,
+  // behind the stale reads still outstanding.
+  task automatic end_session_quick();
+    @(posedge clk);
+    session_end <= 1'b1;
+    np_stop = 1;
+    @(posedge clk);
+    session_end <= 1'b0;
+    for (int k = 0; k < 64; k++) begin
+      if (tag_owner[k] != null) begin
+        tag_owner[k].stale = 1;
+        tag_owner[k] = null;
+      end
+    end
+    foreach (np_pend[i]) np_pend[i].stale = 1;
+    np_pend.delete();
+    @(posedge clk);
+    wait (!allow_msg);
+    after_end = 0;
+    np_stop   = 0;
+  endtask
+
   task automatic reset_now();
     @(posedge clk);
     hold_reset = 3 + $urandom_range(5);
@@ -1137,6 +1164,7 @@ module tb_tl_cpl;
     w_beats = 0;
     r_beats = 0;
     session_end_at = 0;
+    quick_ends = 0;
     reset_at = 0;
     session_end = 1'b0;
     after_end = 0;
@@ -1217,6 +1245,13 @@ module tb_tl_cpl;
         n_txn          = 900;
         session_end_at = 300;
       end
+      "stale_reads": begin
+        pct_read       = 80;
+        pct_posted     = 50;
+        n_txn          = 900;
+        session_end_at = 150;
+        quick_ends     = 3;
+      end
       "reset_midtraffic": begin
         n_txn    = 900;
         reset_at = 300;
@@ -1243,7 +1278,18 @@ module tb_tl_cpl;
     u_watchdog.set_limit(400000);
 
     wait (rst_n);
-    if (session_end_at > 0) begin
+    if (quick_ends > 0) begin
+      // Slow reads of few IDs before each end, fast reads of more IDs after
+      for (int k = 0; k < quick_ends; k++) begin
+        wait (generated >= session_end_at + 200 * k - 60);
+        r_lat_max = 400;
+        n_ids     = 3;
+        wait (generated >= session_end_at + 200 * k && rd_out >= 8);
+        end_session_quick();
+        r_lat_max = 12;
+        n_ids     = 8;
+      end
+    end else if (session_end_at > 0) begin
       wait (generated >= session_end_at);
       repeat ($urandom_range(20)) @(posedge clk);
       end_session();
