@@ -49,13 +49,13 @@ module pyl_tl_cpl
   // ===========================================================================
   // Declarations
   // ===========================================================================
-  logic p_head_valid;
+  logic p_next_valid;
   logic p_pop;
-  msg_beat_t p_head;
-  logic np_head_valid;
+  msg_beat_t p_next;
+  logic np_next_valid;
   logic np_pop;
-  msg_beat_t np_head;
-  logic np_head_go;
+  msg_beat_t np_next;
+  logic np_next_go;
   logic b_head_valid;
   logic b_pop;
   axi_b_t b_head;
@@ -93,12 +93,25 @@ module pyl_tl_cpl
   // ===========================================================================
   // Input registers
   // ===========================================================================
+  // A request beat offered while its skid is empty is the head in the same
+  // cycle, and enters the skid only when it is not taken, so a request can
+  // issue in the cycle it arrives. The readies stay registered.
+  logic p_head_valid;
+  msg_beat_t p_head;
+  logic p_bypass;
+  logic p_skid_push;
+
+  assign p_bypass     = !p_head_valid && p_valid_i && p_ready_o;
+  assign p_next_valid = p_head_valid || p_bypass;
+  assign p_next       = p_head_valid ? p_head : p_beat_i;
+  assign p_skid_push  = p_valid_i && !(p_bypass && p_pop);
+
   pyl_skid #(
       .data_t(msg_beat_t)
   ) u_p_skid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(p_valid_i),
+      .valid_i(p_skid_push),
       .ready_o(p_ready_o),
       .data_i (p_beat_i),
       .valid_o(p_head_valid),
@@ -106,32 +119,38 @@ module pyl_tl_cpl
       .data_o (p_head)
   );
 
-  // The posted-write wait of an NP beat is checked as the beat enters, so the
-  // stamp subtraction stays off the issue path. The check is conservative,
+  // The posted-write wait of an NP beat is checked as the beat enters, so a
+  // waiting head is compared from registers. The check is conservative,
   // because p_done only advances.
   typedef logic [$bits(msg_beat_t):0] np_entry_t;
 
   logic [STAMP_W-1:0] entry_gap;
   np_entry_t np_entry_in;
-  np_entry_t np_entry_out;
+  np_entry_t np_head_entry;
+  logic np_head_valid;
+  logic np_bypass;
+  logic np_skid_push;
 
-  assign entry_gap   = p_done_o - np_beat_i.stamp;
-  assign np_entry_in = {!entry_gap[STAMP_W-1], np_beat_i};
+  assign entry_gap             = p_done_o - np_beat_i.stamp;
+  assign np_entry_in           = {!entry_gap[STAMP_W-1], np_beat_i};
+
+  assign np_bypass             = !np_head_valid && np_valid_i && np_ready_o;
+  assign np_next_valid         = np_head_valid || np_bypass;
+  assign {np_next_go, np_next} = np_head_valid ? np_head_entry : np_entry_in;
+  assign np_skid_push          = np_valid_i && !(np_bypass && np_pop);
 
   pyl_skid #(
       .data_t(np_entry_t)
   ) u_np_skid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(np_valid_i),
+      .valid_i(np_skid_push),
       .ready_o(np_ready_o),
       .data_i (np_entry_in),
       .valid_o(np_head_valid),
       .ready_i(np_pop),
-      .data_o (np_entry_out)
+      .data_o (np_head_entry)
   );
-
-  assign {np_head_go, np_head} = np_entry_out;
 
   pyl_skid #(
       .data_t(axi_b_t)
@@ -158,11 +177,11 @@ module pyl_tl_cpl
   logic np_go;
   logic stale;
 
-  assign np_hdr      = hdr_common_t'(np_head.hdr[$bits(hdr_common_t)-1:0]);
-  assign stamp_gap   = p_done_o - np_head.stamp;
+  assign np_hdr      = hdr_common_t'(np_next.hdr[$bits(hdr_common_t)-1:0]);
+  assign stamp_gap   = p_done_o - np_next.stamp;
   assign go_late_d   = !stamp_gap[STAMP_W-1];
-  assign same_head_d = np_head_valid && !np_pop;
-  assign np_go       = np_hdr.relaxed || np_head_go || (same_head_q && go_late_q);
+  assign same_head_d = np_next_valid && !np_pop;
+  assign np_go       = np_hdr.relaxed || np_next_go || (same_head_q && go_late_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,11 +203,11 @@ module pyl_tl_cpl
   pyl_tl_cpl_wr u_wr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .p_valid_i     (p_head_valid),
-      .p_beat_i      (p_head),
+      .p_valid_i     (p_next_valid),
+      .p_beat_i      (p_next),
       .p_pop_o       (p_pop),
-      .np_valid_i    (np_head_valid),
-      .np_beat_i     (np_head),
+      .np_valid_i    (np_next_valid),
+      .np_beat_i     (np_next),
       .np_go_i       (np_go),
       .np_pop_o      (wr_np_pop),
       .stale_i       (stale),
@@ -243,8 +262,8 @@ module pyl_tl_cpl
   ) u_rd (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .np_valid_i   (np_head_valid),
-      .np_beat_i    (np_head),
+      .np_valid_i   (np_next_valid),
+      .np_beat_i    (np_next),
       .np_go_i      (np_go),
       .np_pop_o     (rd_np_pop),
       .stale_i      (stale),
@@ -287,7 +306,8 @@ module pyl_tl_cpl
   // ===========================================================================
   // The NP starts already in the input skid at a session end, and the one
   // offered in that cycle, belong to the ended session. They are counted then
-  // and marked stale as they issue, so what follows them is issued fresh.
+  // and marked stale as they issue, so what follows them is issued fresh. A
+  // start taken straight from the input in that cycle is stale already.
   hdr_common_t np_in_hdr;
   logic np_start_in;
   logic np_start_pop;
@@ -295,12 +315,13 @@ module pyl_tl_cpl
   assign np_in_hdr = hdr_common_t'(np_beat_i.hdr[$bits(hdr_common_t)-1:0]);
   assign np_start_in  = np_valid_i && np_beat_i.sop
                         && (np_in_hdr.mtype == MSG_NP_WR || np_in_hdr.mtype == MSG_NP_RD);
-  assign np_start_pop = np_pop && np_head.sop
+  assign np_start_pop = np_pop && np_next.sop
                         && (np_hdr.mtype == MSG_NP_WR || np_hdr.mtype == MSG_NP_RD);
 
   always_comb begin
-    held_starts_d = held_starts_q + 2'(np_start_in && np_ready_o) - 2'(np_start_pop);
-    stale_left_d  = stale_left_q - 2'(np_start_pop && stale_left_q != '0);
+    held_starts_d = held_starts_q + 2'(np_start_in && np_ready_o && np_skid_push)
+                  - 2'(np_start_pop && np_head_valid);
+    stale_left_d = stale_left_q - 2'(np_start_pop && stale_left_q != '0);
     if (session_end_i) begin
       stale_left_d = held_starts_d + 2'(np_start_in && !np_ready_o);
     end
@@ -372,6 +393,6 @@ module pyl_tl_cpl
   `PYL_ASSERT(a_stale_left_held, stale_left_q <= held_starts_q + 2'(np_start_in))
   `PYL_COVER(c_stale_issue, push && push_stale)
   `PYL_COVER(c_fresh_behind_stale, np_start_pop && stale_left_q == 2'd1)
-  `PYL_COVER(c_np_waits, np_head_valid && np_head.sop && !np_go)
+  `PYL_COVER(c_np_waits, np_next_valid && np_next.sop && !np_go)
 
 endmodule
