@@ -193,9 +193,56 @@ module pyl_tl_cpl
     end
   end
 
-  assign stale  = session_end_i || stale_left_q != '0;
-
   assign np_pop = wr_np_pop || rd_np_pop;
+
+  // ===========================================================================
+  // Stale marking after a session end
+  // ===========================================================================
+  // The NP starts in the input skid at a session end, and the one offered in
+  // that cycle, belong to the ended session. They are counted then and marked
+  // stale as they issue, so what follows them is issued fresh. The receiver
+  // can load one more start of the ended session into its output register in
+  // the session-end cycle, so a new start offered in the next cycle is counted
+  // too. A start taken straight from the input is marked as it issues.
+  hdr_common_t np_in_hdr;
+  logic np_start_in;
+  logic np_start_pop;
+  logic late_start;
+  logic end_q;
+  logic end_offer_q;
+
+  assign np_in_hdr = hdr_common_t'(np_beat_i.hdr[$bits(hdr_common_t)-1:0]);
+  assign np_start_in = np_valid_i && np_beat_i.sop
+                       && (np_in_hdr.mtype == MSG_NP_WR || np_in_hdr.mtype == MSG_NP_RD);
+  assign np_start_pop = np_pop && np_next.sop
+                        && (np_hdr.mtype == MSG_NP_WR || np_hdr.mtype == MSG_NP_RD);
+  assign late_start = end_q && np_start_in && !end_offer_q;
+
+  always_comb begin
+    held_starts_d = held_starts_q + 2'(np_start_in && np_ready_o && np_skid_push)
+                  - 2'(np_start_pop && np_head_valid);
+    stale_left_d = stale_left_q - 2'(np_start_pop && stale_left_q != '0)
+                 + 2'(late_start && !(np_bypass && np_pop));
+    if (session_end_i) begin
+      stale_left_d = held_starts_d + 2'(np_start_in && !np_ready_o);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_starts_q <= '0;
+      stale_left_q  <= '0;
+      end_q         <= 1'b0;
+      end_offer_q   <= 1'b0;
+    end else begin
+      held_starts_q <= held_starts_d;
+      stale_left_q  <= stale_left_d;
+      end_q         <= session_end_i;
+      end_offer_q   <= session_end_i && np_start_in && !np_ready_o;
+    end
+  end
+
+  assign stale = session_end_i || stale_left_q != '0 || late_start;
 
   // ===========================================================================
   // Write issue
@@ -302,32 +349,6 @@ module pyl_tl_cpl
   );
 
   // ===========================================================================
-  // Stale marking after a session end
-  // ===========================================================================
-  // The NP starts already in the input skid at a session end, and the one
-  // offered in that cycle, belong to the ended session. They are counted then
-  // and marked stale as they issue, so what follows them is issued fresh. A
-  // start taken straight from the input in that cycle is stale already.
-  hdr_common_t np_in_hdr;
-  logic np_start_in;
-  logic np_start_pop;
-
-  assign np_in_hdr = hdr_common_t'(np_beat_i.hdr[$bits(hdr_common_t)-1:0]);
-  assign np_start_in  = np_valid_i && np_beat_i.sop
-                        && (np_in_hdr.mtype == MSG_NP_WR || np_in_hdr.mtype == MSG_NP_RD);
-  assign np_start_pop = np_pop && np_next.sop
-                        && (np_hdr.mtype == MSG_NP_WR || np_hdr.mtype == MSG_NP_RD);
-
-  always_comb begin
-    held_starts_d = held_starts_q + 2'(np_start_in && np_ready_o && np_skid_push)
-                  - 2'(np_start_pop && np_head_valid);
-    stale_left_d = stale_left_q - 2'(np_start_pop && stale_left_q != '0);
-    if (session_end_i) begin
-      stale_left_d = held_starts_d + 2'(np_start_in && !np_ready_o);
-    end
-  end
-
-  // ===========================================================================
   // Idle and outstanding count
   // ===========================================================================
   logic state_empty;
@@ -346,13 +367,9 @@ module pyl_tl_cpl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_starts_q <= '0;
-      stale_left_q  <= '0;
       idle_q        <= 1'b1;
       outstanding_q <= '0;
     end else begin
-      held_starts_q <= held_starts_d;
-      stale_left_q  <= stale_left_d;
       idle_q        <= idle_d;
       outstanding_q <= outstanding_d;
     end
@@ -366,7 +383,7 @@ module pyl_tl_cpl
   assign busy_o = !p_ready_o || !np_ready_o || !b_ready_o || !r_ready_o
                   || p_head_valid || np_head_valid || b_head_valid || r_held
                   || wr_active || aw_valid_o || w_valid_o || ar_valid_o || !emit_empty
-                  || p_failed || same_head_q || (state_empty && !idle_q) || stale_left_q != '0
+                  || p_failed || same_head_q || (state_empty && !idle_q) || stale_left_q != '0 || end_q
                   || outstanding_q != outstanding_d;
 
   assign idle_o = idle_q;
@@ -391,6 +408,7 @@ module pyl_tl_cpl
                                    p_ready_o, np_ready_o, cpl_valid_o, idle_o, busy_o})
   `PYL_ASSERT(a_held_starts, held_starts_q <= 2'd2)
   `PYL_ASSERT(a_stale_left_held, stale_left_q <= held_starts_q + 2'(np_start_in))
+  `PYL_COVER(c_late_start, late_start)
   `PYL_COVER(c_stale_issue, push && push_stale)
   `PYL_COVER(c_fresh_behind_stale, np_start_pop && stale_left_q == 2'd1)
   `PYL_COVER(c_np_waits, np_next_valid && np_next.sop && !np_go)

@@ -418,6 +418,7 @@ module tb_tl_cpl;
   int   offered_p;
   int   offered_np;
   int   first_offers;
+  int   late_offers;
 
   initial begin
     rst_n          = 1'b0;
@@ -434,6 +435,7 @@ module tb_tl_cpl;
     cpl_seen       = 0;
     r_count        = 0;
     first_offers   = 0;
+    late_offers    = 0;
     offered_p      = 0;
     offered_np     = 0;
   end
@@ -442,6 +444,8 @@ module tb_tl_cpl;
   always @(posedge clk) begin
     bit rst_next;
     bit force_offer;
+    bit late_offer;
+    int old_pend;
     rst_next    = (hold_reset == 0);
     force_offer = !rst_n && rst_next;
     if (force_offer) release_cycle = cycle + 1;
@@ -457,6 +461,7 @@ module tb_tl_cpl;
       for (int k = 0; k < 64; k++) tag_owner[k] = null;
       posted_arrived = 0;
     end else begin
+      old_pend = np_pend.size();
       if (gen_on && generated < n_txn && p_pend.size() + np_pend.size() < 6) gen_txn();
 
       if (p_valid && p_ready) begin
@@ -492,8 +497,22 @@ module tb_tl_cpl;
       end
       if (np_cur != null && np_pos == np_cur.beats.size()) np_cur = null;
 
-      // The receiver flushes a request not yet offered at a session end
-      if (session_end && np_cur != null && np_pos == 0 && !np_valid) np_cur = null;
+      // The receiver flushes a request not yet offered at a session end,
+      // unless it loaded it into its output register in that cycle
+      late_offer = 0;
+      if (session_end && !(np_valid && !np_ready) && (np_cur == null || np_pos == 0)) begin
+        if (np_cur == null && old_pend > 0) begin
+          np_cur = np_pend.pop_front();
+          np_pos = 0;
+          np_cur.offer_cycle = -1;
+        end
+        if (np_cur != null && $urandom_range(3) == 0) begin
+          np_cur = null;
+        end else if (np_cur != null) begin
+          late_offer = 1;
+          late_offers++;
+        end
+      end
 
       if (!np_valid || np_ready) begin
         np_valid <= 1'b0;
@@ -506,7 +525,7 @@ module tb_tl_cpl;
         end
         if (np_cur != null && ($urandom_range(
                 99
-            ) >= pct_gap || np_pos > 0 && one_at_a_time || force_offer)) begin
+            ) >= pct_gap || np_pos > 0 && one_at_a_time || force_offer || late_offer)) begin
           if (force_offer) first_offers++;
           np_valid <= 1'b1;
           np_beat  <= np_cur.beats[np_pos];
@@ -1071,6 +1090,7 @@ module tb_tl_cpl;
     np_stop = 1;
     @(posedge clk);
     session_end <= 1'b0;
+    @(posedge clk);
     for (int k = 0; k < 64; k++) begin
       if (tag_owner[k] != null) begin
         tag_owner[k].stale = 1;
@@ -1093,11 +1113,17 @@ module tb_tl_cpl;
   // Session end without a drain: requests of the next session follow at once,
   // behind the stale reads still outstanding.
   task automatic end_session_quick();
-    @(posedge clk);
+    // End, when one comes soon, in a cycle whose NP offer is taken, so that the
+    // next request of the ended session can follow in the cycle after the end
+    for (int n = 0; n < 200; n++) begin
+      @(negedge clk);
+      if (np_valid && np_ready) break;
+    end
     session_end <= 1'b1;
     np_stop = 1;
-    @(posedge clk);
+    @(negedge clk);
     session_end <= 1'b0;
+    @(posedge clk);
     for (int k = 0; k < 64; k++) begin
       if (tag_owner[k] != null) begin
         tag_owner[k].stale = 1;
@@ -1250,7 +1276,7 @@ module tb_tl_cpl;
         pct_posted     = 50;
         n_txn          = 900;
         session_end_at = 150;
-        quick_ends     = 3;
+        quick_ends     = 4;
       end
       "reset_midtraffic": begin
         n_txn    = 900;
@@ -1276,6 +1302,17 @@ module tb_tl_cpl;
     endcase
     void'($value$plusargs("n=%d", n_txn));
     u_watchdog.set_limit(400000);
+
+    // The registered readies must rise after reset without any offer, since
+    // RREADY and BREADY may be low only while the completion queue is full
+    if (mode == "latency") begin
+      @(posedge clk);
+      gen_on = 0;
+      wait (rst_n);
+      repeat (8) @(posedge clk);
+      if (!(p_ready && np_ready && b_ready && r_ready)) fail("a ready low while idle after reset");
+      gen_on = 1;
+    end
 
     wait (rst_n);
     if (quick_ends > 0) begin
@@ -1356,7 +1393,8 @@ module tb_tl_cpl;
       int stale_count;
       stale_count = 0;
       foreach (all_txn[i]) if (all_txn[i].stale) stale_count++;
-      $display("%s: %0d stale transactions", test_name, stale_count);
+      $display("%s: %0d stale transactions, %0d offered in the cycle after a session end",
+               test_name, stale_count, late_offers);
     end
     $display("%s: %0d transactions, %0d completions, %0d posted B, %0d R beats, %0d cycles",
              test_name, generated, cpl_seen, posted_b, r_count, cycle);
