@@ -163,6 +163,7 @@ module tb_tl_cpl;
   bit    one_at_a_time;
   bit    shape_128;
   int    session_end_at;
+  int    quick_ends;
   int    reset_at;
   int    errors;
 
@@ -417,6 +418,7 @@ module tb_tl_cpl;
   int   offered_p;
   int   offered_np;
   int   first_offers;
+  int   late_offers;
 
   initial begin
     rst_n          = 1'b0;
@@ -433,6 +435,7 @@ module tb_tl_cpl;
     cpl_seen       = 0;
     r_count        = 0;
     first_offers   = 0;
+    late_offers    = 0;
     offered_p      = 0;
     offered_np     = 0;
   end
@@ -441,6 +444,8 @@ module tb_tl_cpl;
   always @(posedge clk) begin
     bit rst_next;
     bit force_offer;
+    bit late_offer;
+    int old_pend;
     rst_next    = (hold_reset == 0);
     force_offer = !rst_n && rst_next;
     if (force_offer) release_cycle = cycle + 1;
@@ -456,6 +461,7 @@ module tb_tl_cpl;
       for (int k = 0; k < 64; k++) tag_owner[k] = null;
       posted_arrived = 0;
     end else begin
+      old_pend = np_pend.size();
       if (gen_on && generated < n_txn && p_pend.size() + np_pend.size() < 6) gen_txn();
 
       if (p_valid && p_ready) begin
@@ -490,6 +496,24 @@ module tb_tl_cpl;
         np_pos++;
       end
       if (np_cur != null && np_pos == np_cur.beats.size()) np_cur = null;
+
+      // The receiver flushes a request not yet offered at a session end,
+      // unless it loaded it into its output register in that cycle
+      late_offer = 0;
+      if (session_end && !(np_valid && !np_ready) && (np_cur == null || np_pos == 0)) begin
+        if (np_cur == null && old_pend > 0) begin
+          np_cur = np_pend.pop_front();
+          np_pos = 0;
+          np_cur.offer_cycle = -1;
+        end
+        if (np_cur != null && $urandom_range(3) == 0) begin
+          np_cur = null;
+        end else if (np_cur != null) begin
+          late_offer = 1;
+          late_offers++;
+        end
+      end
+
       if (!np_valid || np_ready) begin
         np_valid <= 1'b0;
         if (np_cur == null && np_pend.size() > 0 && !np_stop
@@ -501,7 +525,7 @@ module tb_tl_cpl;
         end
         if (np_cur != null && ($urandom_range(
                 99
-            ) >= pct_gap || np_pos > 0 && one_at_a_time || force_offer)) begin
+            ) >= pct_gap || np_pos > 0 && one_at_a_time || force_offer || late_offer)) begin
           if (force_offer) first_offers++;
           np_valid <= 1'b1;
           np_beat  <= np_cur.beats[np_pos];
@@ -1066,6 +1090,7 @@ module tb_tl_cpl;
     np_stop = 1;
     @(posedge clk);
     session_end <= 1'b0;
+    @(posedge clk);
     for (int k = 0; k < 64; k++) begin
       if (tag_owner[k] != null) begin
         tag_owner[k].stale = 1;
@@ -1083,6 +1108,34 @@ module tb_tl_cpl;
     after_end = 0;
     np_stop   = 0;
     np_order.delete();
+  endtask
+
+  // Session end without a drain: requests of the next session follow at once,
+  // behind the stale reads still outstanding.
+  task automatic end_session_quick();
+    // End, when one comes soon, in a cycle whose NP offer is taken, so that the
+    // next request of the ended session can follow in the cycle after the end
+    for (int n = 0; n < 200; n++) begin
+      @(negedge clk);
+      if (np_valid && np_ready) break;
+    end
+    session_end <= 1'b1;
+    np_stop = 1;
+    @(negedge clk);
+    session_end <= 1'b0;
+    @(posedge clk);
+    for (int k = 0; k < 64; k++) begin
+      if (tag_owner[k] != null) begin
+        tag_owner[k].stale = 1;
+        tag_owner[k] = null;
+      end
+    end
+    foreach (np_pend[i]) np_pend[i].stale = 1;
+    np_pend.delete();
+    @(posedge clk);
+    wait (!allow_msg);
+    after_end = 0;
+    np_stop   = 0;
   endtask
 
   task automatic reset_now();
@@ -1137,6 +1190,7 @@ module tb_tl_cpl;
     w_beats = 0;
     r_beats = 0;
     session_end_at = 0;
+    quick_ends = 0;
     reset_at = 0;
     session_end = 1'b0;
     after_end = 0;
@@ -1217,6 +1271,13 @@ module tb_tl_cpl;
         n_txn          = 900;
         session_end_at = 300;
       end
+      "stale_reads": begin
+        pct_read       = 80;
+        pct_posted     = 50;
+        n_txn          = 900;
+        session_end_at = 150;
+        quick_ends     = 4;
+      end
       "reset_midtraffic": begin
         n_txn    = 900;
         reset_at = 300;
@@ -1242,8 +1303,30 @@ module tb_tl_cpl;
     void'($value$plusargs("n=%d", n_txn));
     u_watchdog.set_limit(400000);
 
+    // The registered readies must rise after reset without any offer, since
+    // RREADY and BREADY may be low only while the completion queue is full
+    if (mode == "latency") begin
+      @(posedge clk);
+      gen_on = 0;
+      wait (rst_n);
+      repeat (8) @(posedge clk);
+      if (!(p_ready && np_ready && b_ready && r_ready)) fail("a ready low while idle after reset");
+      gen_on = 1;
+    end
+
     wait (rst_n);
-    if (session_end_at > 0) begin
+    if (quick_ends > 0) begin
+      // Slow reads of few IDs before each end, fast reads of more IDs after
+      for (int k = 0; k < quick_ends; k++) begin
+        wait (generated >= session_end_at + 200 * k - 60);
+        r_lat_max = 400;
+        n_ids     = 3;
+        wait (generated >= session_end_at + 200 * k && rd_out >= 8);
+        end_session_quick();
+        r_lat_max = 12;
+        n_ids     = 8;
+      end
+    end else if (session_end_at > 0) begin
       wait (generated >= session_end_at);
       repeat ($urandom_range(20)) @(posedge clk);
       end_session();
@@ -1310,7 +1393,8 @@ module tb_tl_cpl;
       int stale_count;
       stale_count = 0;
       foreach (all_txn[i]) if (all_txn[i].stale) stale_count++;
-      $display("%s: %0d stale transactions", test_name, stale_count);
+      $display("%s: %0d stale transactions, %0d offered in the cycle after a session end",
+               test_name, stale_count, late_offers);
     end
     $display("%s: %0d transactions, %0d completions, %0d posted B, %0d R beats, %0d cycles",
              test_name, generated, cpl_seen, posted_b, r_count, cycle);
