@@ -75,6 +75,7 @@ module pyl_tl_req
   logic                           rd_txn_valid;
   logic                           rd_txn_ready;
   rd_txn_t                        rd_txn;
+  logic       [  TXN_SLOTS_W-1:0] rd_txn_slots;
   logic                           rd_local_valid;
   logic                           rd_local_ready;
   local_t                         rd_local;
@@ -124,8 +125,8 @@ module pyl_tl_req
   logic                           arr_valid;
   logic                           arr_ready;
   arrive_t                        arr;
+  logic                           arr_empty;
   logic                           new_valid;
-  logic                           new_cpl;
   arrive_t                        new_entry;
   logic                           new_take;
   slot_t                          lead            [BEAT_SLOTS];
@@ -196,6 +197,7 @@ module pyl_tl_req
       .txn_valid_o  (rd_txn_valid),
       .txn_ready_i  (rd_txn_ready),
       .txn_o        (rd_txn),
+      .txn_slots_o  (rd_txn_slots),
       .local_valid_o(rd_local_valid),
       .local_ready_i(rd_local_ready),
       .local_o      (rd_local),
@@ -209,9 +211,11 @@ module pyl_tl_req
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .session_up_i  (session_up_i),
+      .session_end_i (session_end_i),
       .rd_valid_i    (rd_txn_valid),
       .rd_ready_o    (rd_txn_ready),
       .rd_i          (rd_txn),
+      .rd_slots_i    (rd_txn_slots),
       .wr_offer_i    (wr_np_offer),
       .wr_offer_msg_i(wr_np_offer_msg),
       .wr_grant_o    (wr_np_grant),
@@ -292,8 +296,8 @@ module pyl_tl_req
       .arr_valid_o     (arr_valid),
       .arr_ready_i     (arr_ready),
       .arr_o           (arr),
+      .arr_empty_o     (arr_empty),
       .new_valid_o     (new_valid),
-      .new_cpl_o       (new_cpl),
       .new_o           (new_entry),
       .new_take_i      (new_take),
       .local_wr_valid_i(np_local_valid || wr_local_valid),
@@ -361,8 +365,8 @@ module pyl_tl_req
       .arr_valid_i   (arr_valid),
       .arr_ready_o   (arr_ready),
       .arr_i         (arr),
+      .arr_empty_i   (arr_empty),
       .new_valid_i   (new_valid),
-      .new_cpl_i     (new_cpl),
       .new_i         (new_entry),
       .new_take_o    (new_take),
       .up_nbeats_i   (up_nbeats),
@@ -419,7 +423,10 @@ module pyl_tl_req
   // Assertions
   // ===========================================================================
   `PYL_ASSERT_HANDSHAKE(a_p, p_valid_o, p_ready_i, p_beat_o)
-  `PYL_ASSERT_HANDSHAKE(a_np, np_valid_o, np_ready_i, np_beat_o)
+  // A message not yet begun is withdrawn at a session end
+  `PYL_ASSERT(a_np_hold, (np_valid_o && !np_ready_i && !session_end_i) |=> np_valid_o)
+  `PYL_ASSERT(a_np_stable, (np_valid_o && !np_ready_i && !session_end_i) |=> $stable(np_beat_o))
+  `PYL_ASSERT(a_np_begun_held, (np_valid_o && !np_ready_i && !np_beat_o.sop) |=> np_valid_o)
   `PYL_ASSERT_HANDSHAKE(a_b, b_valid_o, b_ready_i, b_o)
   `PYL_ASSERT_HANDSHAKE(a_r, r_valid_o, r_ready_i, r_o)
   `PYL_ASSERT(a_p_sop_header,

@@ -10,11 +10,13 @@ module pyl_tl_req_np
     input logic rst_ni,
 
     input logic session_up_i,
+    input logic session_end_i,
 
     // Read transactions
-    input  logic    rd_valid_i,
-    output logic    rd_ready_o,
-    input  rd_txn_t rd_i,
+    input  logic                   rd_valid_i,
+    output logic                   rd_ready_o,
+    input  rd_txn_t                rd_i,
+    input  logic [TXN_SLOTS_W-1:0] rd_slots_i,
 
     // Non-posted write message about to load in the chunker's output stage
     input  logic    wr_offer_i,
@@ -68,6 +70,8 @@ module pyl_tl_req_np
   tag_t lock_tag_d, lock_tag_q;
   logic drop_d, drop_q;
   logic msg_drop_d, msg_drop_q;
+  logic burst_open_d, burst_open_q;
+  logic started_d, started_q;
   logic prefer_wr_d, prefer_wr_q;
 
   // ===========================================================================
@@ -124,9 +128,7 @@ module pyl_tl_req_np
   assign wr_start = !lock_q && wr_offer_msg_i.first_msg;
   assign wr_drop = drop_q || !session_up_i;
 
-  assign room_slots_o = (TXN_SLOTS_W'(rd_i.axlen) + TXN_SLOTS_W'(1)) * TXN_SLOTS_W'(beat_slots(
-      rd_i.size
-  ));
+  assign room_slots_o = rd_slots_i;
   assign rd_can = rd_valid_i && session_up_i && !lock_q && port_free && tag_avail_i && room_ok_i;
   assign wr_start_can = wr_offer_i && wr_start && (wr_drop || (port_free && tag_avail_i));
   assign wr_next = wr_offer_i && lock_q && (wr_drop || port_free);
@@ -167,13 +169,19 @@ module pyl_tl_req_np
     lock_tag_d    = lock_tag_q;
     drop_d        = drop_q;
     msg_drop_d    = msg_drop_q;
+    burst_open_d  = burst_open_q;
+    started_d     = started_q;
     prefer_wr_d   = prefer_wr_q;
     alloc_valid_o = 1'b0;
     alloc_read_o  = 1'b0;
     alloc_info_o  = '0;
 
-    if (out_valid_q && np_ready_i) begin
+    if (out_valid_q && (np_ready_i || session_end_i)) begin
       out_valid_d = 1'b0;
+    end
+
+    if (wr_show && np_ready_i) begin
+      started_d = !wr_i.beat.eop;
     end
 
     if (rd_ready_o) begin
@@ -208,13 +216,27 @@ module pyl_tl_req_np
         alloc_info_o.relaxed    = wr_offer_msg_i.relaxed;
         alloc_info_o.burst_last = wr_offer_msg_i.burst_last;
       end
-      lock_d     = !wr_offer_msg_i.last_msg;
-      msg_drop_d = wr_drop;
+      lock_d       = !wr_offer_msg_i.last_msg;
+      msg_drop_d   = wr_drop;
+      burst_open_d = !(wr_offer_msg_i.last_msg && wr_offer_msg_i.burst_last);
       if (wr_drop) begin
         drop_d = 1'b1;
       end
       if (wr_offer_msg_i.last_msg && wr_offer_msg_i.burst_last) begin
         drop_d = 1'b0;
+      end
+    end
+
+    // Session end. A write message not yet begun on the port is dropped, and
+    // so is the rest of its burst, because the peer must never see part of a
+    // burst in the next session. A message already begun runs to its end and
+    // the transmitter drops it.
+    if (session_end_i) begin
+      if (burst_open_q) begin
+        drop_d = 1'b1;
+      end
+      if (wr_valid_i && !started_q && !(wr_show && np_ready_i)) begin
+        msg_drop_d = 1'b1;
       end
     end
   end
@@ -223,7 +245,9 @@ module pyl_tl_req_np
   logic rd_append;
   logic wr_append;
 
-  assign rd_append      = out_valid_q && np_ready_i;
+  // A read still held here at a session end is never sent, and its tag is
+  // answered like every other tag of the ended session.
+  assign rd_append      = out_valid_q && (np_ready_i || session_end_i);
   assign wr_append      = wr_valid_i && wr_ready_o && wr_final && lock_tagged_q;
   assign append_valid_o = rd_append || wr_append;
   assign append_tag_o   = rd_append ? out_tag_q : lock_tag_q;
@@ -237,6 +261,8 @@ module pyl_tl_req_np
       lock_tag_q    <= '0;
       drop_q        <= 1'b0;
       msg_drop_q    <= 1'b0;
+      burst_open_q  <= 1'b0;
+      started_q     <= 1'b0;
       prefer_wr_q   <= 1'b0;
     end else begin
       out_valid_q   <= out_valid_d;
@@ -246,6 +272,8 @@ module pyl_tl_req_np
       lock_tag_q    <= lock_tag_d;
       drop_q        <= drop_d;
       msg_drop_q    <= msg_drop_d;
+      burst_open_q  <= burst_open_d;
+      started_q     <= started_d;
       prefer_wr_q   <= prefer_wr_d;
     end
   end
@@ -258,12 +286,15 @@ module pyl_tl_req_np
   assign np_valid_o = out_valid_q || wr_show;
   assign np_beat_o  = out_valid_q ? out_beat_q : wr_beat;
   assign idle_o     = !np_valid_o;
-  assign busy_o     = out_valid_q || lock_q || drop_q;
+  assign busy_o     = out_valid_q || lock_q || drop_q || burst_open_q || started_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `PYL_ASSERT_HANDSHAKE(a_np, np_valid_o, np_ready_i, np_beat_o)
+  // A message not yet begun is withdrawn at a session end
+  `PYL_ASSERT(a_np_hold, (np_valid_o && !np_ready_i && !session_end_i) |=> np_valid_o)
+  `PYL_ASSERT(a_np_stable, (np_valid_o && !np_ready_i && !session_end_i) |=> $stable(np_beat_o))
+  `PYL_ASSERT(a_np_begun_held, (np_valid_o && !np_ready_i && !np_beat_o.sop) |=> np_valid_o)
   `PYL_ASSERT(a_one_owner, !(out_valid_q && wr_show))
   `PYL_ASSERT(a_one_source, !(rd_ready_o && wr_grant_o))
   `PYL_ASSERT(a_one_append, !(rd_append && wr_append))
@@ -275,5 +306,8 @@ module pyl_tl_req_np
   `PYL_COVER(c_write_dropped, wr_grant_o && wr_drop)
   `PYL_COVER(c_read_write_meet, rd_can && wr_start_can)
   `PYL_COVER(c_read_after_write, rd_ready_o && wr_gone)
+  `PYL_COVER(c_read_held_at_end, session_end_i && out_valid_q && !np_ready_i)
+  `PYL_COVER(c_write_held_at_end, session_end_i && wr_valid_i && !started_q)
+  `PYL_COVER(c_burst_cut, session_end_i && burst_open_q)
 
 endmodule

@@ -21,6 +21,9 @@ module pyl_tl_req_rd
     input  logic    txn_ready_i,
     output rd_txn_t txn_o,
 
+    // Room the transaction on offer needs
+    output logic [TXN_SLOTS_W-1:0] txn_slots_o,
+
     // Rest of a burst answered locally
     output logic   local_valid_o,
     input  logic   local_ready_i,
@@ -32,9 +35,24 @@ module pyl_tl_req_rd
   `include "pyl_assert.svh"
 
   typedef struct packed {
-    axi_ax_t ax;
-    logic    local_answer;
+    axi_ax_t                ax;
+    logic                   local_answer;
+    logic [TXN_SLOTS_W-1:0] full_slots;
+    logic [TXN_SLOTS_W-1:0] last_slots;
   } ar_entry_t;
+
+  // Room of a whole 16-beat transaction and of the last one, worked out at
+  // the handshake so that the room check does not multiply
+  logic [TXN_SLOTS_W-1:0] ar_beat_slots;
+  ar_entry_t              ar_entry;
+
+  assign ar_beat_slots = TXN_SLOTS_W'(beat_slots(ar_i.size));
+  assign ar_entry = '{
+          ax: ar_i,
+          local_answer: !session_up_i,
+          full_slots: ar_beat_slots << 4,
+          last_slots: (TXN_SLOTS_W'(ar_i.len[3:0]) + TXN_SLOTS_W'(1)) * ar_beat_slots
+      };
 
   // ===========================================================================
   // AR entries
@@ -52,7 +70,7 @@ module pyl_tl_req_rd
       .rst_ni (rst_ni),
       .valid_i(ar_valid_i),
       .ready_o(ar_ready_o),
-      .data_i ('{ax: ar_i, local_answer: !session_up_i}),
+      .data_i (ar_entry),
       .valid_o(head_valid),
       .ready_i(head_pop),
       .data_o (head),
@@ -71,7 +89,7 @@ module pyl_tl_req_rd
   logic [ADDR_MAX_W-1:0] txn_addr;
 
   assign left = head.ax.len - {txn_q, 4'b0000};
-  assign last_txn = left <= 8'd15;
+  assign last_txn = txn_q == head.ax.len[7:4];
   assign aligned = head.ax.addr & ~((ADDR_MAX_W'(1) << head.ax.size) - ADDR_MAX_W'(1));
   assign txn_addr = (txn_q == '0) ? head.ax.addr
                                   : aligned + (ADDR_MAX_W'(txn_q) << (4'(head.ax.size) + 4'd4));
@@ -81,7 +99,7 @@ module pyl_tl_req_rd
   assign txn_o = '{
           id: head.ax.id,
           addr: txn_addr,
-          axlen: last_txn ? left[3:0] : 4'd15,
+          axlen: last_txn ? head.ax.len[3:0] : 4'd15,
           size: head.ax.size,
           burst: head.ax.burst,
           cache: head.ax.cache,
@@ -90,6 +108,8 @@ module pyl_tl_req_rd
           relaxed: head.ax.relaxed,
           burst_last: last_txn
       };
+
+  assign txn_slots_o = last_txn ? head.last_slots : head.full_slots;
 
   assign local_valid_o = head_valid && go_local;
   assign local_o = '{id: head.ax.id, beats_m1: left};

@@ -13,8 +13,8 @@ module pyl_tl_req_resp
     input  logic    arr_valid_i,
     output logic    arr_ready_o,
     input  arrive_t arr_i,
+    input  logic    arr_empty_i,
     input  logic    new_valid_i,
-    input  logic    new_cpl_i,
     input  arrive_t new_i,
     output logic    new_take_o,
 
@@ -87,10 +87,9 @@ module pyl_tl_req_resp
   arrive_t cur_d, cur_q;
   logic [7:0] beat_d, beat_q;
 
-  // A new entry skips the empty arrival queue. A completion that arrives
-  // while nothing waits is served in its arrival cycle, with its first beat
-  // taken from the intake instead of the completion buffer.
-  logic                  direct;
+  // A completion that arrives while nothing waits skips the arrival queue and
+  // is served in its arrival cycle, with its first beat taken from the intake
+  // instead of the completion buffer.
   logic                  fast;
   logic                  serve_valid;
   arrive_t               serve;
@@ -99,7 +98,7 @@ module pyl_tl_req_resp
   logic    [STAMP_W-1:0] stamp;
   logic    [       31:0] resp_bits;
 
-  assign fast        = new_valid_i && new_cpl_i && !arr_valid_i && !cur_valid_q;
+  assign fast        = new_valid_i && arr_empty_i && !cur_valid_q;
   assign serve_valid = cur_valid_q || fast;
   assign serve       = cur_valid_q ? cur_q : new_i;
   assign serve_beat  = cur_valid_q ? beat_q : '0;
@@ -156,8 +155,7 @@ module pyl_tl_req_resp
   assign finish = issue && last_beat;
 
   assign arr_ready_o = !cur_valid_q || finish;
-  assign direct = new_valid_i && !arr_valid_i && arr_ready_o;
-  assign new_take_o = direct;
+  assign new_take_o  = fast;
 
   always_comb begin
     cur_valid_d = cur_valid_q;
@@ -173,7 +171,7 @@ module pyl_tl_req_resp
       cur_valid_d = 1'b1;
       cur_d       = arr_i;
       beat_d      = '0;
-    end else if (direct) begin
+    end else if (fast) begin
       cur_valid_d = !(fast && finish);
       cur_d       = new_i;
       beat_d      = (fast && issue) ? 8'd1 : 8'd0;

@@ -62,8 +62,8 @@ module pyl_tl_req_tags
     output logic    arr_valid_o,
     input  logic    arr_ready_i,
     output arrive_t arr_o,
+    output logic    arr_empty_o,
     output logic    new_valid_o,
-    output logic    new_cpl_o,
     output arrive_t new_o,
     input  logic    new_take_i,
 
@@ -85,7 +85,6 @@ module pyl_tl_req_tags
   localparam logic [1:0] TAG_FREE = 2'd0;
   localparam logic [1:0] TAG_OUT = 2'd1;
   localparam logic [1:0] TAG_RETIRED = 2'd2;
-  localparam int unsigned ARR_CNT_W = $clog2(ARRIVE_DEPTH) + 1;
 
   // ===========================================================================
   // Tag table
@@ -106,7 +105,6 @@ module pyl_tl_req_tags
   logic [TAGS-1:0] queued_d, queued_q;
   logic [TAGS-1:0] r_done_d, r_done_q;
   logic [TAGS-1:0] ended_d, ended_q;
-  logic [TAGS-1:0] stale_d, stale_q;
   logic [TAGS-1:0] free_vec;
 
   always_comb begin
@@ -130,23 +128,23 @@ module pyl_tl_req_tags
   // Room ring and reservations
   // ===========================================================================
   logic [ROOM_W-1:0] alloc_ptr_d, alloc_ptr_q;
-  logic [ROOM_W-1:0] free_ptr_d, free_ptr_q;
+  logic [ROOM_W-1:0] room_free_d, room_free_q;
   logic [TXN_SLOTS_W-1:0] res_size_q[RES_ENTRIES];
   logic [RES_ENTRIES-1:0] res_done_d, res_done_q;
   res_t res_head_d, res_head_q;
   res_t res_tail_d, res_tail_q;
   logic [RES_W:0] res_count_d, res_count_q;
-  logic [ROOM_W-1:0] room_used;
+  logic res_full_d, res_full_q;
   logic              res_release;
 
-  assign room_used = alloc_ptr_q - free_ptr_q;
-  assign room_ok_o   = (ROOM_W'(CBUF_SLOTS) - room_used >= ROOM_W'(room_slots_i))
-                     && res_count_q < (RES_W + 1)'(RES_ENTRIES);
+  // Free room and a full reservation list are kept in registers, so the room
+  // check is one compare against the transaction's slots.
+  assign room_ok_o   = room_free_q >= ROOM_W'(room_slots_i) && !res_full_q;
   assign res_release = res_count_q != '0 && res_done_q[res_head_q];
 
   always_comb begin
     alloc_ptr_d = alloc_ptr_q;
-    free_ptr_d  = free_ptr_q;
+    room_free_d = room_free_q;
     res_done_d  = res_done_q;
     res_head_d  = res_head_q;
     res_tail_d  = res_tail_q;
@@ -156,29 +154,33 @@ module pyl_tl_req_tags
       res_done_d[res_done_idx_i] = 1'b1;
     end
     if (res_release) begin
-      free_ptr_d  = free_ptr_q + ROOM_W'(res_size_q[res_head_q]);
+      room_free_d = room_free_d + ROOM_W'(res_size_q[res_head_q]);
       res_head_d  = res_head_q + res_t'(1);
       res_count_d = res_count_d - (RES_W + 1)'(1);
     end
     if (alloc_valid_i && alloc_read_i) begin
       alloc_ptr_d            = alloc_ptr_q + ROOM_W'(room_slots_i);
+      room_free_d            = room_free_d - ROOM_W'(room_slots_i);
       res_done_d[res_tail_q] = 1'b0;
       res_tail_d             = res_tail_q + res_t'(1);
       res_count_d            = res_count_d + (RES_W + 1)'(1);
     end
+    res_full_d = res_count_d == (RES_W + 1)'(RES_ENTRIES);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_ptr_q <= '0;
-      free_ptr_q  <= '0;
+      room_free_q <= ROOM_W'(CBUF_SLOTS);
+      res_full_q  <= 1'b0;
       res_done_q  <= '0;
       res_head_q  <= '0;
       res_tail_q  <= '0;
       res_count_q <= '0;
     end else begin
       alloc_ptr_q <= alloc_ptr_d;
-      free_ptr_q  <= free_ptr_d;
+      room_free_q <= room_free_d;
+      res_full_q  <= res_full_d;
       res_done_q  <= res_done_d;
       res_head_q  <= res_head_d;
       res_tail_q  <= res_tail_d;
@@ -297,7 +299,6 @@ module pyl_tl_req_tags
   logic                    arr_push;
   arrive_t                 arr_entry;
   logic    [ARR_CNT_W-1:0] arr_count;
-  logic                    arr_fifo_ready;
   logic                    first_chunk;
   logic                    retire_push;
   logic                    local_ok;
@@ -333,24 +334,22 @@ module pyl_tl_req_tags
     end
   end
 
-  // The response path takes the entry itself while the queue is empty
-  assign new_valid_o = arr_push;
-  assign new_cpl_o   = first_chunk;
+  // The response path takes a completion itself while the queue is empty.
+  // Other entries always pass through the queue, so nothing waits on the
+  // response path's decision but a completion.
+  assign new_valid_o = first_chunk;
   assign new_o       = arr_entry;
 
-  pyl_tl_req_fifo #(
-      .data_t(arrive_t),
-      .DEPTH (ARRIVE_DEPTH)
-  ) u_arrive_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(arr_push && !new_take_i),
-      .ready_o(arr_fifo_ready),
-      .data_i (arr_entry),
-      .valid_o(arr_valid_o),
-      .ready_i(arr_ready_i),
-      .data_o (arr_o),
-      .count_o(arr_count)
+  pyl_tl_req_arrive u_arrive (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (arr_push && !new_take_i),
+      .push_data_i(arr_entry),
+      .valid_o    (arr_valid_o),
+      .ready_i    (arr_ready_i),
+      .data_o     (arr_o),
+      .empty_o    (arr_empty_o),
+      .count_o    (arr_count)
   );
 
   // ===========================================================================
@@ -367,7 +366,6 @@ module pyl_tl_req_tags
     queued_d   = queued_q;
     r_done_d   = r_done_q;
     ended_d    = ended_q;
-    stale_d    = stale_q;
     chunk_mask = ((32'd1 << {up_nbeats_i, 1'b0}) - 32'd1) << {up_beat_i, 1'b0};
     chunk_resp = 32'(up_resp_i) << {up_beat_i, 1'b0};
 
@@ -381,12 +379,6 @@ module pyl_tl_req_tags
           ended_d[t] = 1'b1;
         end
       end
-    end
-
-    // A read of the ended session that reached the transmitter only after the
-    // end is sent in the next one, so its tag waits for that completion.
-    if (append_valid_i && ended_q[append_tag_i] && !info_q[append_tag_i].is_write) begin
-      stale_d[append_tag_i] = 1'b1;
     end
 
     if (up_valid_i) begin
@@ -406,7 +398,7 @@ module pyl_tl_req_tags
       state_d[head_q]    = TAG_RETIRED;
       answered_d[head_q] = 1'b1;
       queued_d[head_q]   = 1'b1;
-      if ((!session_up_i || ended_q[head_q]) && !stale_d[head_q]) begin
+      if (!session_up_i || ended_q[head_q]) begin
         rx_done_d[head_q] = 1'b1;
       end
     end
@@ -430,7 +422,6 @@ module pyl_tl_req_tags
       queued_d[tag_next_o]   = 1'b0;
       r_done_d[tag_next_o]   = 1'b0;
       ended_d[tag_next_o]    = 1'b0;
-      stale_d[tag_next_o]    = 1'b0;
     end
   end
 
@@ -441,7 +432,6 @@ module pyl_tl_req_tags
       queued_q   <= '0;
       r_done_q   <= '0;
       ended_q    <= '0;
-      stale_q    <= '0;
       for (int t = 0; t < TAGS; t++) begin
         state_q[t]    <= TAG_FREE;
         received_q[t] <= '0;
@@ -453,7 +443,6 @@ module pyl_tl_req_tags
       queued_q   <= queued_d;
       r_done_q   <= r_done_d;
       ended_q    <= ended_d;
-      stale_q    <= stale_d;
       state_q    <= state_d;
       received_q <= received_d;
       resp_q     <= resp_d;
@@ -517,20 +506,17 @@ module pyl_tl_req_tags
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `PYL_ASSERT(a_arrive_room, (arr_push && !new_take_i) |-> arr_fifo_ready)
-  `PYL_ASSERT(a_take_offered, new_take_i |-> arr_push)
+  `PYL_ASSERT(a_take_offered, new_take_i |-> new_valid_o)
   `PYL_ASSERT(a_alloc_free, alloc_valid_i |-> tag_avail_o)
   `PYL_ASSERT(a_alloc_room, (alloc_valid_i && alloc_read_i) |-> room_ok_o)
   `PYL_ASSERT(a_append_out, append_valid_i |-> state_q[append_tag_i] == TAG_OUT)
   `PYL_ASSERT(a_update_out, up_valid_i |-> state_q[up_tag_i] == TAG_OUT)
   `PYL_ASSERT(a_list_bound, list_count_q <= (TAG_W + 1)'(TAGS))
-  `PYL_ASSERT(a_room_bound, room_used <= ROOM_W'(CBUF_SLOTS))
+  `PYL_ASSERT(a_room_bound, room_free_q <= ROOM_W'(CBUF_SLOTS))
   `PYL_ASSERT(a_release_order, rs_done_i |-> state_q[rs_done_tag_i] != TAG_FREE)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {tag_avail_o, room_ok_o, arr_valid_o, busy_o})
-  `PYL_ASSERT(a_stale_ended, stale_q[head_q] |-> ended_q[head_q])
   `PYL_COVER(c_timeout, retire && session_up_i)
   `PYL_COVER(c_ended_retire, retire && session_up_i && ended_q[head_q])
-  `PYL_COVER(c_stale_retire, retire && stale_q[head_q])
   `PYL_COVER(c_tags_exhausted, !tag_avail_o)
   `PYL_COVER(c_room_short, !room_ok_o && res_count_q != '0)
 

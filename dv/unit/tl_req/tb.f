@@ -6,6 +6,7 @@ rtl/pyl_clk_gate.sv
 rtl/pyl_ram_1p.sv
 rtl/pyl_ram_1r1w.sv
 rtl/pyl_tl_req_fifo.sv
+rtl/pyl_tl_req_arrive.sv
 rtl/pyl_tl_req_wr_ids.sv
 rtl/pyl_tl_req_wr.sv
 rtl/pyl_tl_req_rd.sv

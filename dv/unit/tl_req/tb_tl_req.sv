@@ -48,6 +48,10 @@ module tb_tl_req;
   int    long_reads;
   int    latency_mode;
   int    stream_writes;
+  int    cut_mode;
+  int    cut_write;
+  int    cut_len;
+  int    cut_txn;
   int    errors;
 
   initial begin
@@ -73,6 +77,10 @@ module tb_tl_req;
     if (!$value$plusargs("long_reads=%d", long_reads)) long_reads = 0;
     if (!$value$plusargs("latency=%d", latency_mode)) latency_mode = 0;
     if (!$value$plusargs("stream=%d", stream_writes)) stream_writes = 0;
+    if (!$value$plusargs("cut=%d", cut_mode)) cut_mode = 0;
+    if (!$value$plusargs("cut_write=%d", cut_write)) cut_write = 0;
+    if (!$value$plusargs("cut_len=%d", cut_len)) cut_len = 255;
+    if (!$value$plusargs("cut_txn=%d", cut_txn)) cut_txn = 0;
     void'($urandom(seed));
     errors = 0;
   end
@@ -189,6 +197,7 @@ module tb_tl_req;
     int           first_txn;
     int           ntxn;
     int           beats_out;
+    int           bresp;
     bit           done;
     logic [511:0] data[$];
     logic [63:0]  strb[$];
@@ -697,6 +706,12 @@ module tb_tl_req;
   longint watch_hi;
   int     watch_before;
   int     watch_after;
+  int     watch_id;
+  int     watch_txns;
+  int     watch_late;
+  int     watch_stop;
+  bit     watch_msg;
+  bit     watch_final;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -738,6 +753,17 @@ module tb_tl_req;
       if (np_valid && np_ready) begin
         if (np_beat.sop != (np_acc.size() == 0)) fail("NP sop out of place");
         if (np_beat.sop) np_epoch = drops_done;
+        if (np_beat.sop) begin
+          watch_msg   = int'(np_beat.hdr[31:16]) == watch_id;
+          watch_final = np_beat.hdr[7:4] == 4'h6 || np_beat.hdr[41];
+          if (watch_msg && drops_done > 0) watch_late++;
+        end
+        // Transactions of the watched burst whose last message has left; the
+        // port stops right after the one the test cuts at
+        if (np_beat.eop && watch_msg && watch_final && drops_done == 0) begin
+          watch_txns++;
+          if (watch_txns == watch_stop) np_ready_pct = 0;
+        end
         if (np_beat.sop && np_beat.hdr[7:4] == 4'h6 && longint'(np_beat.hdr[127:64]) >= watch_lo
             && longint'(np_beat.hdr[127:64]) < watch_hi) begin
           if (drops_done == 0) watch_before++;
@@ -1074,6 +1100,7 @@ module tb_tl_req;
               fail("BRESP of an unanswered write is not an error");
           end
           if (!bu.posted) np_closed.push_back(bu.id);
+          bursts[bi].bresp = int'(b.resp);
           bursts[bi].done = 1;
           answered_bursts++;
         end
@@ -1254,7 +1281,7 @@ module tb_tl_req;
     np_ready_pct = 100;
     hold_cpl = 0;
     repeat (400) @(posedge clk);
-    if (watch_after > 1)
+    if (watch_after > 0)
       fail($sformatf("%0d reads of the cut burst sent after the session end", watch_after));
     if (!bursts[bi].done) fail("cut burst not answered");
     if (bursts[bi].beats_out != 126) fail($sformatf("cut burst got %0d beats", bursts[bi].beats_out));
@@ -1262,6 +1289,85 @@ module tb_tl_req;
     // A later read of the same ID is carried in the new session
     make_read(7, 64'h20000, 3, 4);
     wait_drained(20000);
+  endtask
+
+  // ===========================================================================
+  // Directed: non-posted burst cut by a session end
+  // ===========================================================================
+  // An INCR burst of len + 1 beats of 16 bytes, every strobe set
+  task automatic make_long(bit is_write, int id, longint addr, int len);
+    make_simple(is_write, addr, 4, 0, '1);
+    bursts[$].id  = id;
+    bursts[$].len = len;
+    for (int n = 1; n <= len && is_write; n++) begin
+      logic [511:0] d;
+      for (int i = 0; i < 16; i++) d[i*32+:32] = $urandom;
+      bursts[$].data.push_back(d);
+      bursts[$].strb.push_back('1);
+    end
+    txns.delete(txns.size() - 1);
+    split_burst(bursts.size() - 1);
+  endtask
+
+  // Transactions 0 to cut_txn - 1 of the burst leave, transaction cut_txn
+  // waits at the NP port, and the session ends. No message of the burst may
+  // follow the end, every beat or the B carries SLVERR, and requests made in
+  // the first cycle of the next session are carried.
+  task automatic burst_cut();
+    int bi;
+    int ntxn;
+    int rd_next;
+    int wr_next;
+    watch_id   = 9;
+    watch_stop = cut_txn;
+    hold_cpl   = 1;
+    np_ready_pct = (cut_txn == 0) ? 0 : 100;
+    repeat (10) @(posedge clk);
+    make_long(cut_write != 0, 9, 64'h40000, cut_len);
+    bi   = bursts.size() - 1;
+    ntxn = bursts[bi].ntxn;
+    while (watch_txns < cut_txn) @(posedge clk);
+    repeat (40) @(posedge clk);
+    if (watch_txns != cut_txn)
+      fail($sformatf("%0d transactions left before the end, expected %0d", watch_txns, cut_txn));
+    end_session();
+    repeat (3) @(posedge clk);
+
+    // Both requests are valid in the first cycle of the new session
+    latency_mode = 1;
+    @(negedge clk);
+    make_read(10, 64'h50000, 3, 4);
+    rd_next = bursts.size() - 1;
+    make_simple(1, 64'h60000, 6, 0, '1);
+    bursts[$].id = 10;
+    wr_next = bursts.size() - 1;
+    @(posedge clk);
+    session_up   <= 1'b1;
+    np_ready_pct = 100;
+    @(posedge clk);
+    hold_cpl = 0;
+    wait_drained(50000);
+
+    if (watch_late != 0)
+      fail($sformatf("%0d messages of the cut burst sent after the session end", watch_late));
+    if (!bursts[bi].done) fail("cut burst not answered");
+    if (cut_write != 0 && bursts[bi].bresp != 2)
+      fail($sformatf("cut write answered %0d, expected SLVERR", bursts[bi].bresp));
+    if (cut_write == 0 && bursts[bi].beats_out != cut_len + 1)
+      fail($sformatf("cut read returned %0d beats of %0d", bursts[bi].beats_out, cut_len + 1));
+    for (int k = 0; k < ntxn; k++) begin
+      if (k < cut_txn && !txns[bursts[bi].first_txn+k].sent)
+        fail($sformatf("transaction %0d of the cut burst was not sent", k));
+      if (k >= cut_txn && txns[bursts[bi].first_txn+k].sent)
+        fail($sformatf("transaction %0d of the cut burst was sent", k));
+    end
+    for (int i = exp_npw.size() - 1; i >= 0; i--)
+      if (txns[exp_npw[i].txn].burst == bi) exp_npw.delete(i);
+    for (int i = exp_rd.size() - 1; i >= 0; i--) if (txns[exp_rd[i]].burst == bi) exp_rd.delete(i);
+    if (bursts[rd_next].local_ans || bursts[wr_next].local_ans)
+      fail("request of the first cycle of the session answered locally");
+    if (!txns[bursts[rd_next].first_txn].sent || !txns[bursts[wr_next].first_txn].sent)
+      fail("request of the first cycle of the session not sent");
   endtask
 
   // ===========================================================================
@@ -1341,6 +1447,12 @@ module tb_tl_req;
     watch_hi = 0;
     watch_before = 0;
     watch_after = 0;
+    watch_id = -1;
+    watch_txns = 0;
+    watch_late = 0;
+    watch_stop = -1;
+    watch_msg = 0;
+    watch_final = 0;
     session_up = 1'b1;
     session_end = 1'b0;
     aw_valid = 1'b0;
@@ -1398,6 +1510,8 @@ module tb_tl_req;
       wait_drained(20000);
     end else if (test_name == "split_read_cut") begin
       split_read_cut();
+    end else if (cut_mode != 0) begin
+      burst_cut();
     end else if (test_name == "unexpected_kinds") begin
       unexpected_kinds();
     end else begin
