@@ -125,6 +125,7 @@ module pyl_tl_req
   logic                           arr_valid;
   logic                           arr_ready;
   arrive_t                        arr;
+  cbuf_addr_t                     arr_base;
   logic                           arr_empty;
   logic                           new_valid;
   arrive_t                        new_entry;
@@ -296,6 +297,7 @@ module pyl_tl_req
       .arr_valid_o     (arr_valid),
       .arr_ready_i     (arr_ready),
       .arr_o           (arr),
+      .arr_base_o      (arr_base),
       .arr_empty_o     (arr_empty),
       .new_valid_o     (new_valid),
       .new_o           (new_entry),
@@ -380,6 +382,7 @@ module pyl_tl_req
       .rs_stamp_i    (rs_stamp),
       .rs_resp_i     (rs_resp),
       .rs_base_i     (rs_base),
+      .arr_base_i    (arr_base),
       .rs_res_i      (rs_res),
       .rs_done_o     (rs_done),
       .rs_done_tag_o (rs_done_tag),

@@ -115,6 +115,25 @@ package pyl_tl_req_pkg;
     return (lane0 & ~mask) | ((lane0 + step) & mask);
   endfunction
 
+  // Bytes of a beat's container on the data bus
+  function automatic logic [63:0] beat_window(input logic [5:0] lane, input logic [2:0] size);
+    logic [6:0] bytes;
+    logic [6:0] offset;
+    bytes = 7'd1 << size;
+    for (int b = 0; b < 64; b++) begin
+      offset = 7'(b) - 7'(lane);
+      beat_window[b] = 7'(b) >= 7'(lane) && offset < bytes;
+    end
+  endfunction
+
+  // Bus rotated left by whole bytes, byte j taking byte j - amount
+  function automatic logic [511:0] rotate_bytes(input logic [511:0] data,
+                                                input logic [5:0] amount);
+    for (int b = 0; b < 64; b++) begin
+      rotate_bytes[b*8+:8] = data[8*int'(6'(6'(b) - amount))+:8];
+    end
+  endfunction
+
   // Address aligned down to the beat size
   function automatic logic [5:0] align_lane(input logic [5:0] lane, input logic [2:0] size);
     return lane & ~6'((7'd1 << size) - 7'd1);

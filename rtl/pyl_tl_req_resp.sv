@@ -32,6 +32,7 @@ module pyl_tl_req_resp
     input  logic       [STAMP_W-1:0] rs_stamp_i,
     input  logic       [       31:0] rs_resp_i,
     input  cbuf_addr_t               rs_base_i,
+    input  cbuf_addr_t               arr_base_i,
     input  res_t                     rs_res_i,
     output logic                     rs_done_o,
     output tag_t                     rs_done_tag_o,
@@ -198,14 +199,46 @@ module pyl_tl_req_resp
   // ===========================================================================
   // Completion buffer read
   // ===========================================================================
-  cbuf_addr_t slot_addr;
+  // The slot address of the next beat and the row of each bank are kept in
+  // registers, because the macros need their read address early in the cycle.
+  cbuf_addr_t                  slot_addr_d;
+  cbuf_addr_t                  slot_addr_q;
+  logic       [CBUF_ROW_W-1:0] row_d       [CBUF_BANKS];
+  logic       [CBUF_ROW_W-1:0] row_q       [CBUF_BANKS];
+  cbuf_addr_t                  serve_slots;
 
-  assign slot_addr = rs_base_i + cbuf_addr_t'(9'(txn_beat) * 9'(beat_slots(rs_info_i.size)));
+  assign serve_slots = cbuf_addr_t'(beat_slots(rs_info_i.size));
+
+  always_comb begin
+    slot_addr_d = slot_addr_q;
+    if (arr_valid_i && arr_ready_o) begin
+      slot_addr_d = arr_base_i;
+    end else if (fast) begin
+      slot_addr_d = issue ? rs_base_i + serve_slots : rs_base_i;
+    end else if (issue) begin
+      slot_addr_d = slot_addr_q + serve_slots;
+    end
+    for (int b = 0; b < CBUF_BANKS; b++) begin
+      row_d[b] = slot_addr_d[CBUF_ADDR_W-1:2] + CBUF_ROW_W'(b < int'(slot_addr_d[1:0]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_addr_q <= '0;
+      for (int b = 0; b < CBUF_BANKS; b++) begin
+        row_q[b] <= '0;
+      end
+    end else begin
+      slot_addr_q <= slot_addr_d;
+      row_q       <= row_d;
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < CBUF_BANKS; b++) begin
       rd_en_o[b]  = issue && is_read && data_beat && !fast;
-      rd_row_o[b] = CBUF_ROW_W'((slot_addr + cbuf_addr_t'((b - int'(slot_addr[1:0])) & 3)) >> 2);
+      rd_row_o[b] = row_q[b];
     end
   end
 
@@ -220,20 +253,18 @@ module pyl_tl_req_resp
   logic    out_free;
   logic    pipe_move;
   logic    fast_move;
-  r_pipe_t out_src;
 
   assign out_free  = !r_valid_q || r_ready_i;
   assign pipe_move = pipe_valid_q && out_free;
   assign pipe_ok   = !pipe_valid_q || pipe_move;
   assign fast_ok   = !pipe_valid_q && out_free;
   assign fast_move = fast && issue && is_read;
-  assign out_src   = fast_move ? pipe_d : pipe_q;
 
   always_comb begin
     pipe_d          = '0;
     pipe_d.resp     = (beat_resp == RESP_EXOKAY) ? RESP_OKAY : beat_resp;
     pipe_d.has_data = data_beat;
-    pipe_d.rotate   = fast ? 2'd0 : slot_addr[1:0];
+    pipe_d.rotate   = fast ? 2'd0 : slot_addr_q[1:0];
     if (serve.is_local) begin
       pipe_d.id   = serve.local_answer.id;
       pipe_d.last = last_beat;
@@ -245,24 +276,39 @@ module pyl_tl_req_resp
     end
   end
 
-  // Container placed on the lanes of its beat. A beat served fast starts at
-  // the first lead slot, so its rotation is 0.
-  logic [DATA_W-1:0] container;
-  logic [DATA_W-1:0] placed;
-  logic [STRB_W-1:0] byte_mask;
+  // Beat placement. The bank rotation and the lane shift are one byte
+  // rotation, and the bytes outside the beat's container are cleared after
+  // it. A beat served fast starts at the first lead slot, so its rotation is
+  // 0. Both results are formed apart and picked last, because the fast pick
+  // settles late.
+  logic [DATA_W-1:0] buffer_data;
+  logic [DATA_W-1:0] lead_data;
+  logic [DATA_W-1:0] placed_buffer;
+  logic [DATA_W-1:0] placed_fast;
+  logic [       5:0] buffer_amount;
+  logic [STRB_W-1:0] buffer_window;
+  logic [STRB_W-1:0] fast_window;
 
   always_comb begin
     for (int s = 0; s < BEAT_SLOTS; s++) begin
-      container[s*SLOT_W+:SLOT_W] = fast_move ? lead_i[s]
-                                              : rd_data_i[(s+int'(out_src.rotate))%CBUF_BANKS];
+      buffer_data[s*SLOT_W+:SLOT_W] = rd_data_i[s];
+      lead_data[s*SLOT_W+:SLOT_W]   = lead_i[s];
     end
-    byte_mask = (out_src.size >= 3'd6) ? '1 : STRB_W'((65'd1 << (7'd1 << out_src.size)) - 65'd1);
+  end
+
+  assign buffer_amount = pipe_q.lane - {pipe_q.rotate, 4'b0000};
+  assign buffer_window = pipe_q.has_data ? beat_window(pipe_q.lane, pipe_q.size) : '0;
+  assign fast_window   = beat_window(rs_info_i.lane0, rs_info_i.size);
+
+  always_comb begin
+    logic [DATA_W-1:0] rotated;
+    logic [DATA_W-1:0] shifted;
+    rotated = rotate_bytes(buffer_data, buffer_amount);
+    shifted = rotate_bytes(lead_data, rs_info_i.lane0);
     for (int b = 0; b < STRB_W; b++) begin
-      if (!byte_mask[b]) begin
-        container[b*8+:8] = 8'h00;
-      end
+      placed_buffer[b*8+:8] = buffer_window[b] ? rotated[b*8+:8] : 8'h00;
+      placed_fast[b*8+:8]   = fast_window[b] ? shifted[b*8+:8] : 8'h00;
     end
-    placed = out_src.has_data ? (container << {out_src.lane, 3'b000}) : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -284,7 +330,11 @@ module pyl_tl_req_resp
       pipe_q <= pipe_d;
     end
     if (pipe_move || fast_move) begin
-      r_q <= '{id: out_src.id, data: placed, resp: out_src.resp, last: out_src.last};
+      if (fast_move) begin
+        r_q <= '{id: pipe_d.id, data: placed_fast, resp: pipe_d.resp, last: pipe_d.last};
+      end else begin
+        r_q <= '{id: pipe_q.id, data: placed_buffer, resp: pipe_q.resp, last: pipe_q.last};
+      end
     end
   end
 

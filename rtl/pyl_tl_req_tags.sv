@@ -61,8 +61,9 @@ module pyl_tl_req_tags
     // Arrival order, and the entry being added to it
     output logic    arr_valid_o,
     input  logic    arr_ready_i,
-    output arrive_t arr_o,
-    output logic    arr_empty_o,
+    output arrive_t    arr_o,
+    output cbuf_addr_t arr_base_o,
+    output logic       arr_empty_o,
     output logic    new_valid_o,
     output arrive_t new_o,
     input  logic    new_take_i,
@@ -499,6 +500,7 @@ module pyl_tl_req_tags
   assign rs_resp_o = resp_q[rs_tag_i];
   assign rs_base_o = base_q[rs_tag_i];
   assign rs_res_o = res_q[rs_tag_i];
+  assign arr_base_o = base_q[arr_o.tag];
 
   assign busy_o = used_q != '0 || list_count_q != '0 || res_count_q != '0 || arr_valid_o
                   || timeout_o;
