@@ -470,10 +470,11 @@ module pyl_tl_req_tags
   // ===========================================================================
   logic [7:0] used_d, used_q;
 
+  // Counted from the registered states, one cycle behind
   always_comb begin
     used_d = '0;
     for (int t = 0; t < TAGS; t++) begin
-      used_d = used_d + 8'(state_d[t] != TAG_FREE);
+      used_d = used_d + 8'(state_q[t] != TAG_FREE);
     end
   end
 

@@ -52,7 +52,8 @@ module pyl_tl_req_wr
   `include "pyl_assert.svh"
 
   localparam int unsigned AW_DEPTH = 4;
-  localparam int unsigned W_DEPTH = 4;
+  // Two W entries keep one beat a cycle with the registered ready
+  localparam int unsigned W_DEPTH = 2;
 
   typedef struct packed {
     axi_ax_t ax;
@@ -97,7 +98,7 @@ module pyl_tl_req_wr
   logic            w_pop;
   axi_w_t          w_head;
   logic      [2:0] aw_count;
-  logic      [2:0] w_count;
+  logic      [1:0] w_count;
 
   assign aw_entry = '{ax: aw_i, posted: aw_posted, local_answer: !session_up_i};
 
@@ -595,7 +596,7 @@ module pyl_tl_req_wr
   `PYL_ASSERT_HANDSHAKE(a_p, p_valid_o, p_ready_i, p_beat_o)
   `PYL_ASSERT_HANDSHAKE(a_np, np_valid_o, np_ready_i, np_o)
   `PYL_ASSERT(a_wlast, beat_here |-> w_head.last == burst_end)
-  `PYL_ASSERT(a_queue_bound, aw_count <= 3'(AW_DEPTH) && w_count <= 3'(W_DEPTH))
+  `PYL_ASSERT(a_queue_bound, aw_count <= 3'(AW_DEPTH) && w_count <= 2'(W_DEPTH))
   `PYL_ASSERT(a_pb_room, pb_push |-> pb_fifo_ready)
   `PYL_ASSERT(a_np_load_granted, (em_load && !cur_posted) |-> (np_offer_o && np_grant_i))
   `PYL_ASSERT_KNOWN(a_known_ctrl, {aw_ready_o, w_ready_o, p_valid_o, np_valid_o, busy_o})
