@@ -100,7 +100,8 @@ module pyl_tl_req_tags
   logic       [  STAMP_W-1:0] stamp_q   [TAGS];
   logic       [         31:0] resp_d    [TAGS];
   logic       [         31:0] resp_q    [TAGS];
-  logic       [TIMEOUT_W-1:0] issue_q   [TAGS];
+  logic       [          1:0] age_d     [TAGS];
+  logic       [          1:0] age_q     [TAGS];
   logic [TAGS-1:0] rx_done_d, rx_done_q;
   logic [TAGS-1:0] answered_d, answered_q;
   logic [TAGS-1:0] queued_d, queued_q;
@@ -268,16 +269,43 @@ module pyl_tl_req_tags
   // ===========================================================================
   // Completion timer
   // ===========================================================================
-  logic [TIMEOUT_W-1:0] now_q;
-  logic [TIMEOUT_W-1:0] head_age;
+  // A tick every CPL_TIMEOUT cycles ages every queued tag, and a tag expires
+  // at its second tick, so it is answered between CPL_TIMEOUT and twice that
+  // after it was queued. Two bits per tag replace a time stamp.
+  localparam logic [1:0] AGE_EXPIRED = 2'd2;
+
+  logic [TIMEOUT_W-1:0] now_d, now_q;
+  logic                 tick_d, tick_q;
   logic                 head_expired;
   logic                 retire;
 
-  assign head_age = now_q - issue_q[head_q];
+  always_comb begin
+    now_d  = now_q + TIMEOUT_W'(1);
+    tick_d = 1'b0;
+    if (cpl_timeout_i == '0) begin
+      now_d = '0;
+    end else if (now_d >= cpl_timeout_i) begin
+      now_d  = '0;
+      tick_d = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      age_d[t] = age_q[t];
+      if (tick_q && age_q[t] != AGE_EXPIRED) begin
+        age_d[t] = age_q[t] + 2'd1;
+      end
+    end
+    if (append_valid_i) begin
+      age_d[append_tag_i] = '0;
+    end
+  end
+
   // Tags of an ended session keep retiring after the next session is up,
   // because the session can be down for fewer cycles than there are tags.
   assign head_expired = !session_up_i || ended_q[head_q]
-                      || (cpl_timeout_i != '0 && head_age >= cpl_timeout_i);
+                      || (cpl_timeout_i != '0 && age_q[head_q] == AGE_EXPIRED);
   assign retire       = list_count_q != '0 && head_expired && !up_valid_i
                       && !(ik_active_i && ik_tag_i == head_q);
 
@@ -287,10 +315,16 @@ module pyl_tl_req_tags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_q     <= '0;
+      tick_q    <= 1'b0;
       timeout_o <= 1'b0;
+      for (int t = 0; t < TAGS; t++) begin
+        age_q[t] <= '0;
+      end
     end else begin
-      now_q     <= now_q + TIMEOUT_W'(1);
+      now_q     <= now_d;
+      tick_q    <= tick_d;
       timeout_o <= retire && session_up_i && !ended_q[head_q];
+      age_q     <= age_d;
     end
   end
 
@@ -459,9 +493,6 @@ module pyl_tl_req_tags
     end
     if (up_valid_i) begin
       stamp_q[up_tag_i] <= up_stamp_i;
-    end
-    if (append_valid_i) begin
-      issue_q[append_tag_i] <= now_q;
     end
   end
 
