@@ -95,22 +95,32 @@ module pyl_tl_req_cpl
 
   assign hdr = in_q.hdr;
   assign lk_tag_o = tag_t'(hdr.common.tag);
+
+  // The chunk before this one may still be in the update register, so its
+  // beats and its last flag are added to what the tag table shows.
+  logic       pending_same;
+  logic [4:0] received;
+  logic       rx_done;
+
+  assign pending_same = up_valid_o && up_tag_o == lk_tag_o;
+  assign received     = lk_received_i + (pending_same ? up_nbeats_o : 5'd0);
+  assign rx_done      = lk_rx_done_i || (pending_same && up_last_o);
   assign spb = beat_slots(lk_info_i.size);
   assign beat_end = 5'(hdr.common.beat) + hdr.common.nbeats;
   assign kind_ok  = lk_info_i.is_write ? hdr.common.mtype == MSG_CPL_WR
                                        : hdr.common.mtype == MSG_CPL_RD;
 
   always_comb begin
-    good = lk_state_i == 2'd1 && !lk_rx_done_i && kind_ok
+    good = lk_state_i == 2'd1 && !rx_done && kind_ok
         && hdr.common.tag[TAG_FIELD_W-1:TAG_W] == '0 && hdr.common.id == lk_info_i.id;
     if (lk_info_i.is_write) begin
       good = good && hdr.common.last;
     end else begin
       good = good && hdr.common.nbeats != '0 && hdr.common.nbeats <=
-          5'(chunk_beats(lk_info_i.size)) && 5'(hdr.common.beat) == lk_received_i && beat_end <=
+          5'(chunk_beats(lk_info_i.size)) && 5'(hdr.common.beat) == received && beat_end <=
           5'(lk_info_i.axlen) + 5'd1 && hdr.common.last == (beat_end == 5'(lk_info_i.axlen) + 5'd1);
     end
-    late = lk_state_i == 2'd2 && !lk_rx_done_i && kind_ok
+    late = lk_state_i == 2'd2 && !rx_done && kind_ok
         && hdr.common.tag[TAG_FIELD_W-1:TAG_W] == '0;
 
     // A late chunk still has to lie inside its transaction. Its start is not
@@ -243,33 +253,46 @@ module pyl_tl_req_cpl
   // ===========================================================================
   // Chunk end
   // ===========================================================================
+  // The chunk's update leaves from a register, so the checks above and the
+  // tag table and response path behind it fall in separate cycles. Its data
+  // slots are already in the completion buffer by then.
   logic count_ok;
+  logic up_valid_d;
 
-  assign count_ok    = index_after == ctx_limit_d;
-  assign up_valid_o  = finish && !in_q.abort && ctx_take_d == TAKE_GOOD && count_ok;
-  assign up_tag_o    = ctx_tag_d;
-  assign up_beat_o   = ctx_beat_d;
-  assign up_nbeats_o = ctx_nbeats_d;
-  assign up_last_o   = ctx_last_d;
-  assign up_stamp_o  = ctx_stamp_d;
-  assign up_resp_o   = ctx_resp_d;
-  assign late_last_o = finish && !in_q.abort && ctx_take_d == TAKE_LATE && ctx_last_d;
-  assign late_tag_o  = ctx_tag_d;
+  assign count_ok   = index_after == ctx_limit_d;
+  assign up_valid_d = finish && !in_q.abort && ctx_take_d == TAKE_GOOD && count_ok;
 
-  // First data slots of the message, for a first beat served without the buffer
-  slot_t lead_q[BEAT_SLOTS];
-
-  always_ff @(posedge clk_i) begin
-    if (sop_here) begin
-      for (int s = 0; s < BEAT_SLOTS; s++) begin
-        lead_q[s] <= in_q.slots[s];
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_valid_o <= 1'b0;
+    end else begin
+      up_valid_o <= up_valid_d;
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < BEAT_SLOTS; s++) begin
-      lead_o[s] = in_q.sop ? in_q.slots[s] : lead_q[s];
+  // Update fields, qualified by up_valid_o
+  always_ff @(posedge clk_i) begin
+    if (up_valid_d) begin
+      up_tag_o    <= ctx_tag_d;
+      up_beat_o   <= ctx_beat_d;
+      up_nbeats_o <= ctx_nbeats_d;
+      up_last_o   <= ctx_last_d;
+      up_stamp_o  <= ctx_stamp_d;
+      up_resp_o   <= ctx_resp_d;
+    end
+  end
+
+  assign late_last_o = finish && !in_q.abort && ctx_take_d == TAKE_LATE && ctx_last_d;
+  assign late_tag_o  = ctx_tag_d;
+
+  // First data slots of the message, for a first beat served without the
+  // buffer. They hold until the next message starts, which is no earlier than
+  // the cycle of the update.
+  always_ff @(posedge clk_i) begin
+    if (sop_here) begin
+      for (int s = 0; s < BEAT_SLOTS; s++) begin
+        lead_o[s] <= in_q.slots[s];
+      end
     end
   end
 
@@ -292,7 +315,7 @@ module pyl_tl_req_cpl
   assign unused_fields = ^{lk_info_i.lane0, lk_info_i.wrap_mask, lk_info_i.relaxed,
                            lk_info_i.burst_last, hdr.reserved_hi, hdr.reserved_lo};
 
-  assign busy_o = !ready_q || in_valid_q || ctx_active_q || unexpected_o;
+  assign busy_o = !ready_q || in_valid_q || ctx_active_q || unexpected_o || up_valid_o;
 
   // ===========================================================================
   // Assertions

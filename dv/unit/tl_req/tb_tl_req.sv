@@ -1245,8 +1245,9 @@ module tb_tl_req;
     if (lat_rd > 2) fail($sformatf("AR to NP slot took %0d cycles", lat_rd));
     if (lat_wr > 2) fail($sformatf("W to P slot took %0d cycles", lat_wr));
     if (lat_npw > 2) fail($sformatf("AW to NP_WR last beat took %0d cycles", lat_npw));
-    if (lat_r > 2) fail($sformatf("completion to RVALID took %0d cycles", lat_r));
-    if (lat_b > 2) fail($sformatf("completion to BVALID took %0d cycles", lat_b));
+    // The receiver takes one of the four cycles allowed from rx_axis to RVALID
+    if (lat_r > 3) fail($sformatf("completion to RVALID took %0d cycles", lat_r));
+    if (lat_b > 3) fail($sformatf("completion to BVALID took %0d cycles", lat_b));
   endtask
 
   // ===========================================================================
