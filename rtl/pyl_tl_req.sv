@@ -89,6 +89,7 @@ module pyl_tl_req
   tag_info_t                      alloc_info;
   logic                           append_valid;
   tag_t                           append_tag;
+  logic                           append_sent;
   logic                           np_idle;
 
   tag_t                           lk_tag;
@@ -235,6 +236,7 @@ module pyl_tl_req
       .alloc_info_o  (alloc_info),
       .append_valid_o(append_valid),
       .append_tag_o  (append_tag),
+      .append_sent_o (append_sent),
       .local_valid_o (np_local_valid),
       .local_ready_i (np_local_ready),
       .local_o       (np_local),
@@ -264,6 +266,7 @@ module pyl_tl_req
       .alloc_info_i    (alloc_info),
       .append_valid_i  (append_valid),
       .append_tag_i    (append_tag),
+      .append_sent_i   (append_sent),
       .np_idle_i       (np_idle),
       .lk_tag_i        (lk_tag),
       .lk_state_o      (lk_state),
@@ -426,10 +429,7 @@ module pyl_tl_req
   // Assertions
   // ===========================================================================
   `PYL_ASSERT_HANDSHAKE(a_p, p_valid_o, p_ready_i, p_beat_o)
-  // A message not yet begun is withdrawn at a session end
-  `PYL_ASSERT(a_np_hold, (np_valid_o && !np_ready_i && !session_end_i) |=> np_valid_o)
-  `PYL_ASSERT(a_np_stable, (np_valid_o && !np_ready_i && !session_end_i) |=> $stable(np_beat_o))
-  `PYL_ASSERT(a_np_begun_held, (np_valid_o && !np_ready_i && !np_beat_o.sop) |=> np_valid_o)
+  `PYL_ASSERT_HANDSHAKE(a_np, np_valid_o, np_ready_i, np_beat_o)
   `PYL_ASSERT_HANDSHAKE(a_b, b_valid_o, b_ready_i, b_o)
   `PYL_ASSERT_HANDSHAKE(a_r, r_valid_o, r_ready_i, r_o)
   `PYL_ASSERT(a_p_sop_header,

@@ -43,6 +43,7 @@ module pyl_tl_req_np
     output tag_info_t                   alloc_info_o,
     output logic                        append_valid_o,
     output tag_t                        append_tag_o,
+    output logic                        append_sent_o,
 
     // Write burst answered locally
     output logic   local_valid_o,
@@ -71,7 +72,7 @@ module pyl_tl_req_np
   logic drop_d, drop_q;
   logic msg_drop_d, msg_drop_q;
   logic burst_open_d, burst_open_q;
-  logic started_d, started_q;
+  logic carry_d, carry_q;
   logic prefer_wr_d, prefer_wr_q;
 
   // ===========================================================================
@@ -126,7 +127,7 @@ module pyl_tl_req_np
   logic pick_wr;
 
   assign wr_start = !lock_q && wr_offer_msg_i.first_msg;
-  assign wr_drop = drop_q || !session_up_i;
+  assign wr_drop = !carry_q && (drop_q || !session_up_i);
 
   assign room_slots_o = rd_slots_i;
   assign rd_can = rd_valid_i && session_up_i && !lock_q && port_free && tag_avail_i && room_ok_i;
@@ -170,18 +171,18 @@ module pyl_tl_req_np
     drop_d        = drop_q;
     msg_drop_d    = msg_drop_q;
     burst_open_d  = burst_open_q;
-    started_d     = started_q;
+    carry_d       = carry_q;
     prefer_wr_d   = prefer_wr_q;
     alloc_valid_o = 1'b0;
     alloc_read_o  = 1'b0;
     alloc_info_o  = '0;
 
-    if (out_valid_q && (np_ready_i || session_end_i)) begin
+    if (out_valid_q && np_ready_i) begin
       out_valid_d = 1'b0;
     end
 
-    if (wr_show && np_ready_i) begin
-      started_d = !wr_i.beat.eop;
+    if (wr_gone && wr_i.msg.last_msg) begin
+      carry_d = 1'b0;
     end
 
     if (rd_ready_o) begin
@@ -227,16 +228,17 @@ module pyl_tl_req_np
       end
     end
 
-    // Session end. A write message not yet begun on the port is dropped, and
-    // so is the rest of its burst, because the peer must never see part of a
-    // burst in the next session. A message already begun runs to its end and
-    // the transmitter drops it.
+    // Session end. The rest of an open burst is dropped. A message already
+    // shown on the port stays there until it is taken, and the transmitter
+    // keeps what it takes after the end for the next session. If that message
+    // opens its transaction, the rest of the transaction follows it, so the
+    // peer never sees part of one.
     if (session_end_i) begin
       if (burst_open_q) begin
         drop_d = 1'b1;
       end
-      if (wr_valid_i && !started_q && !(wr_show && np_ready_i)) begin
-        msg_drop_d = 1'b1;
+      if (wr_show && wr_i.beat.sop && wr_i.msg.first_msg && !np_ready_i) begin
+        carry_d = 1'b1;
       end
     end
   end
@@ -245,12 +247,11 @@ module pyl_tl_req_np
   logic rd_append;
   logic wr_append;
 
-  // A read still held here at a session end is never sent, and its tag is
-  // answered like every other tag of the ended session.
-  assign rd_append      = out_valid_q && (np_ready_i || session_end_i);
+  assign rd_append      = out_valid_q && np_ready_i;
   assign wr_append      = wr_valid_i && wr_ready_o && wr_final && lock_tagged_q;
   assign append_valid_o = rd_append || wr_append;
   assign append_tag_o   = rd_append ? out_tag_q : lock_tag_q;
+  assign append_sent_o  = rd_append || carry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -262,7 +263,7 @@ module pyl_tl_req_np
       drop_q        <= 1'b0;
       msg_drop_q    <= 1'b0;
       burst_open_q  <= 1'b0;
-      started_q     <= 1'b0;
+      carry_q       <= 1'b0;
       prefer_wr_q   <= 1'b0;
     end else begin
       out_valid_q   <= out_valid_d;
@@ -273,7 +274,7 @@ module pyl_tl_req_np
       drop_q        <= drop_d;
       msg_drop_q    <= msg_drop_d;
       burst_open_q  <= burst_open_d;
-      started_q     <= started_d;
+      carry_q       <= carry_d;
       prefer_wr_q   <= prefer_wr_d;
     end
   end
@@ -286,15 +287,12 @@ module pyl_tl_req_np
   assign np_valid_o = out_valid_q || wr_show;
   assign np_beat_o  = out_valid_q ? out_beat_q : wr_beat;
   assign idle_o     = !np_valid_o;
-  assign busy_o     = out_valid_q || lock_q || drop_q || burst_open_q || started_q;
+  assign busy_o     = out_valid_q || lock_q || drop_q || burst_open_q || carry_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  // A message not yet begun is withdrawn at a session end
-  `PYL_ASSERT(a_np_hold, (np_valid_o && !np_ready_i && !session_end_i) |=> np_valid_o)
-  `PYL_ASSERT(a_np_stable, (np_valid_o && !np_ready_i && !session_end_i) |=> $stable(np_beat_o))
-  `PYL_ASSERT(a_np_begun_held, (np_valid_o && !np_ready_i && !np_beat_o.sop) |=> np_valid_o)
+  `PYL_ASSERT_HANDSHAKE(a_np, np_valid_o, np_ready_i, np_beat_o)
   `PYL_ASSERT(a_one_owner, !(out_valid_q && wr_show))
   `PYL_ASSERT(a_one_source, !(rd_ready_o && wr_grant_o))
   `PYL_ASSERT(a_one_append, !(rd_append && wr_append))
@@ -307,7 +305,7 @@ module pyl_tl_req_np
   `PYL_COVER(c_read_write_meet, rd_can && wr_start_can)
   `PYL_COVER(c_read_after_write, rd_ready_o && wr_gone)
   `PYL_COVER(c_read_held_at_end, session_end_i && out_valid_q && !np_ready_i)
-  `PYL_COVER(c_write_held_at_end, session_end_i && wr_valid_i && !started_q)
+  `PYL_COVER(c_write_carried, session_end_i && carry_d)
   `PYL_COVER(c_burst_cut, session_end_i && burst_open_q)
 
 endmodule

@@ -23,6 +23,7 @@ module pyl_tl_req_tags
     input  tag_info_t                   alloc_info_i,
     input  logic                        append_valid_i,
     input  tag_t                        append_tag_i,
+    input  logic                        append_sent_i,
     input  logic                        np_idle_i,
 
     // Lookup and updates, from the completion intake
@@ -107,6 +108,7 @@ module pyl_tl_req_tags
   logic [TAGS-1:0] queued_d, queued_q;
   logic [TAGS-1:0] r_done_d, r_done_q;
   logic [TAGS-1:0] ended_d, ended_q;
+  logic [TAGS-1:0] stale_d, stale_q;
   logic [TAGS-1:0] free_vec;
 
   always_comb begin
@@ -401,6 +403,7 @@ module pyl_tl_req_tags
     queued_d   = queued_q;
     r_done_d   = r_done_q;
     ended_d    = ended_q;
+    stale_d    = stale_q;
     chunk_mask = ((32'd1 << {up_nbeats_i, 1'b0}) - 32'd1) << {up_beat_i, 1'b0};
     chunk_resp = 32'(up_resp_i) << {up_beat_i, 1'b0};
 
@@ -414,6 +417,12 @@ module pyl_tl_req_tags
           ended_d[t] = 1'b1;
         end
       end
+    end
+
+    // A request taken by the transmitter only after the end is sent in the
+    // next session, so its tag waits for that completion.
+    if (append_valid_i && append_sent_i && ended_q[append_tag_i]) begin
+      stale_d[append_tag_i] = 1'b1;
     end
 
     if (up_valid_i) begin
@@ -433,7 +442,7 @@ module pyl_tl_req_tags
       state_d[head_q]    = TAG_RETIRED;
       answered_d[head_q] = 1'b1;
       queued_d[head_q]   = 1'b1;
-      if (!session_up_i || ended_q[head_q]) begin
+      if ((!session_up_i || ended_q[head_q]) && !stale_d[head_q]) begin
         rx_done_d[head_q] = 1'b1;
       end
     end
@@ -457,6 +466,7 @@ module pyl_tl_req_tags
       queued_d[tag_next_o]   = 1'b0;
       r_done_d[tag_next_o]   = 1'b0;
       ended_d[tag_next_o]    = 1'b0;
+      stale_d[tag_next_o]    = 1'b0;
     end
   end
 
@@ -467,6 +477,7 @@ module pyl_tl_req_tags
       queued_q   <= '0;
       r_done_q   <= '0;
       ended_q    <= '0;
+      stale_q    <= '0;
       for (int t = 0; t < TAGS; t++) begin
         state_q[t]    <= TAG_FREE;
         received_q[t] <= '0;
@@ -478,6 +489,7 @@ module pyl_tl_req_tags
       queued_q   <= queued_d;
       r_done_q   <= r_done_d;
       ended_q    <= ended_d;
+      stale_q    <= stale_d;
       state_q    <= state_d;
       received_q <= received_d;
       resp_q     <= resp_d;
@@ -534,7 +546,7 @@ module pyl_tl_req_tags
   assign rs_res_o = res_q[rs_tag_i];
   assign arr_base_o = base_q[arr_o.tag];
 
-  assign busy_o = used_q != '0 || list_count_q != '0 || res_count_q != '0 || arr_valid_o
+  assign busy_o = used_q != '0 || list_count_q != '0 || res_count_q != '0 || !arr_empty_o
                   || timeout_o;
 
   // ===========================================================================
@@ -550,7 +562,9 @@ module pyl_tl_req_tags
   `PYL_ASSERT(a_release_order, rs_done_i |-> state_q[rs_done_tag_i] != TAG_FREE)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {tag_avail_o, room_ok_o, arr_valid_o, busy_o})
   `PYL_COVER(c_timeout, retire && session_up_i)
+  `PYL_ASSERT(a_stale_ended, stale_q[head_q] |-> ended_q[head_q])
   `PYL_COVER(c_ended_retire, retire && session_up_i && ended_q[head_q])
+  `PYL_COVER(c_stale_retire, retire && stale_q[head_q])
   `PYL_COVER(c_tags_exhausted, !tag_avail_o)
   `PYL_COVER(c_room_short, !room_ok_o && res_count_q != '0)
 

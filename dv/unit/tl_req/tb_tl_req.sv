@@ -720,8 +720,11 @@ module tb_tl_req;
       np_wr_txn = -1;
       np_free_down = 0;
     end else begin
-      if (np_valid && np_beat.sop && np_acc.size() == 0 && np_free_down) begin
-        fail("NP message loaded while the session is down");
+      // Only the rest of a write transaction carried over a session end may
+      // follow while the session is down
+      if (np_valid && np_beat.sop && np_acc.size() == 0 && np_free_down
+          && np_beat.hdr[7:4] != 4'h5) begin
+        fail("NP request loaded while the session is down");
       end
       np_free_down = !session_up && (!np_valid || (np_ready && np_beat.eop));
       if (np_valid && np_first_at < 0) np_first_at = longint'(cycle);
@@ -774,8 +777,9 @@ module tb_tl_req;
         for (int s = 0; s < int'(np_beat.count); s++) np_acc.push_back(np_beat.slots[s]);
         if (np_beat.eop) begin
           if (np_wr_txn >= 0 && np_acc[0][7:4] == 4'h6) fail("read between chunks of a write");
-          // The transmitter drops NP messages that meet a session end
-          if (session_up && np_epoch == drops_done) take_np_message(np_acc);
+          // The transmitter drops the NP messages it holds at a session end
+          // and keeps those it takes after it for the next session
+          if (np_epoch == drops_done) take_np_message(np_acc);
           np_acc.delete();
         end
       end
@@ -1282,7 +1286,7 @@ module tb_tl_req;
     np_ready_pct = 100;
     hold_cpl = 0;
     repeat (400) @(posedge clk);
-    if (watch_after > 0)
+    if (watch_after > 1)
       fail($sformatf("%0d reads of the cut burst sent after the session end", watch_after));
     if (!bursts[bi].done) fail("cut burst not answered");
     if (bursts[bi].beats_out != 126) fail($sformatf("cut burst got %0d beats", bursts[bi].beats_out));
@@ -1311,9 +1315,10 @@ module tb_tl_req;
   endtask
 
   // Transactions 0 to cut_txn - 1 of the burst leave, transaction cut_txn
-  // waits at the NP port, and the session ends. No message of the burst may
-  // follow the end, every beat or the B carries SLVERR, and requests made in
-  // the first cycle of the next session are carried.
+  // waits at the NP port, and the session ends. The waiting transaction stays
+  // on the port and is carried whole, no later transaction of the burst is
+  // ever sent, every beat or the B carries SLVERR, and requests made in the
+  // first cycle of the next session are carried.
   task automatic burst_cut();
     int bi;
     int ntxn;
@@ -1349,7 +1354,7 @@ module tb_tl_req;
     hold_cpl = 0;
     wait_drained(50000);
 
-    if (watch_late != 0)
+    if (watch_late != ((cut_write != 0) ? (txns[bursts[bi].first_txn+cut_txn].axlen + 8) / 8 : 1))
       fail($sformatf("%0d messages of the cut burst sent after the session end", watch_late));
     if (!bursts[bi].done) fail("cut burst not answered");
     if (cut_write != 0 && bursts[bi].bresp != 2)
@@ -1359,7 +1364,9 @@ module tb_tl_req;
     for (int k = 0; k < ntxn; k++) begin
       if (k < cut_txn && !txns[bursts[bi].first_txn+k].sent)
         fail($sformatf("transaction %0d of the cut burst was not sent", k));
-      if (k >= cut_txn && txns[bursts[bi].first_txn+k].sent)
+      if (k == cut_txn && !txns[bursts[bi].first_txn+k].sent)
+        fail($sformatf("transaction %0d of the cut burst, waiting at the end, was dropped", k));
+      if (k > cut_txn && txns[bursts[bi].first_txn+k].sent)
         fail($sformatf("transaction %0d of the cut burst was sent", k));
     end
     for (int i = exp_npw.size() - 1; i >= 0; i--)
