@@ -50,13 +50,13 @@ module pyl_tl_req_arrive
   // ===========================================================================
   // Head entries in flops
   // ===========================================================================
-  arrive_t                  head_q        [HEAD_DEPTH];
-  logic    [HEAD_PTR_W-1:0] head_rd_d, head_rd_q;
-  logic    [HEAD_PTR_W-1:0] head_wr_d, head_wr_q;
-  logic    [HEAD_PTR_W-1:0] head_count_d, head_count_q;
-  logic                     head_push;
-  arrive_t                  head_push_data;
-  logic                     pop;
+  arrive_t head_q[HEAD_DEPTH];
+  logic [HEAD_PTR_W-1:0] head_rd_d, head_rd_q;
+  logic [HEAD_PTR_W-1:0] head_wr_d, head_wr_q;
+  logic [HEAD_PTR_W-1:0] head_count_d, head_count_q;
+  logic    head_push;
+  arrive_t head_push_data;
+  logic    pop;
 
   // ===========================================================================
   // RAM between the input stage and the head
@@ -65,10 +65,10 @@ module pyl_tl_req_arrive
   logic [RAM_ADDR_W-1:0] ram_rd_d, ram_rd_q;
   logic [ARR_CNT_W-1:0] ram_count_d, ram_count_q;
   logic read_d, read_q;
-  logic                                bypass;
-  logic                                ram_we;
-  logic                                ram_re;
-  logic [ARRIVE_RAM_W-1:0]             ram_rdata;
+  logic                    bypass;
+  logic                    ram_we;
+  logic                    ram_re;
+  logic [ARRIVE_RAM_W-1:0] ram_rdata;
 
   // An entry skips the RAM only when nothing older is there or on its way
   // out, and the read is decided from registers alone, because the macro
@@ -76,8 +76,7 @@ module pyl_tl_req_arrive
   assign bypass = in_valid_q && ram_count_q == '0 && !read_q
                 && head_count_q < HEAD_PTR_W'(HEAD_DEPTH);
   assign ram_we = in_valid_q && !bypass;
-  assign ram_re = ram_count_q != '0
-                && ({1'b0, head_count_q} + {2'b00, read_q}) < 3'(HEAD_DEPTH);
+  assign ram_re = ram_count_q != '0 && ({1'b0, head_count_q} + {2'b00, read_q}) < 3'(HEAD_DEPTH);
 
   pyl_ram_1r1w #(
       .DEPTH(ARRIVE_DEPTH),

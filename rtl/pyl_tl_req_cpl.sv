@@ -103,8 +103,8 @@ module pyl_tl_req_cpl
   logic       rx_done;
 
   assign pending_same = up_valid_o && up_tag_o == lk_tag_o;
-  assign received     = lk_received_i + (pending_same ? up_nbeats_o : 5'd0);
-  assign rx_done      = lk_rx_done_i || (pending_same && up_last_o);
+  assign received = lk_received_i + (pending_same ? up_nbeats_o : 5'd0);
+  assign rx_done = lk_rx_done_i || (pending_same && up_last_o);
   assign spb = beat_slots(lk_info_i.size);
   assign beat_end = 5'(hdr.common.beat) + hdr.common.nbeats;
   assign kind_ok  = lk_info_i.is_write ? hdr.common.mtype == MSG_CPL_WR
@@ -120,8 +120,7 @@ module pyl_tl_req_cpl
           5'(chunk_beats(lk_info_i.size)) && 5'(hdr.common.beat) == received && beat_end <=
           5'(lk_info_i.axlen) + 5'd1 && hdr.common.last == (beat_end == 5'(lk_info_i.axlen) + 5'd1);
     end
-    late = lk_state_i == 2'd2 && !rx_done && kind_ok
-        && hdr.common.tag[TAG_FIELD_W-1:TAG_W] == '0;
+    late = lk_state_i == 2'd2 && !rx_done && kind_ok && hdr.common.tag[TAG_FIELD_W-1:TAG_W] == '0;
 
     // A late chunk still has to lie inside its transaction. Its start is not
     // checked, because chunks taken after the retirement are not counted.

@@ -13,10 +13,10 @@ module pyl_tl_req_np
     input logic session_end_i,
 
     // Read transactions
-    input  logic                   rd_valid_i,
-    output logic                   rd_ready_o,
-    input  rd_txn_t                rd_i,
-    input  logic [TXN_SLOTS_W-1:0] rd_slots_i,
+    input  logic                      rd_valid_i,
+    output logic                      rd_ready_o,
+    input  rd_txn_t                   rd_i,
+    input  logic    [TXN_SLOTS_W-1:0] rd_slots_i,
 
     // Non-posted write message about to load in the chunker's output stage
     input  logic    wr_offer_i,

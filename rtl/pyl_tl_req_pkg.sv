@@ -127,10 +127,9 @@ package pyl_tl_req_pkg;
   endfunction
 
   // Bus rotated left by whole bytes, byte j taking byte j - amount
-  function automatic logic [511:0] rotate_bytes(input logic [511:0] data,
-                                                input logic [5:0] amount);
+  function automatic logic [511:0] rotate_bytes(input logic [511:0] data, input logic [5:0] amount);
     for (int b = 0; b < 64; b++) begin
-      rotate_bytes[b*8+:8] = data[8*int'(6'(6'(b) - amount))+:8];
+      rotate_bytes[b*8+:8] = data[8*int'(6'(6'(b)-amount))+:8];
     end
   endfunction
 

@@ -43,8 +43,8 @@ module pyl_tl_req_rd
 
   // Room of a whole 16-beat transaction and of the last one, worked out at
   // the handshake so that the room check does not multiply
-  logic [TXN_SLOTS_W-1:0] ar_beat_slots;
-  ar_entry_t              ar_entry;
+  logic      [TXN_SLOTS_W-1:0] ar_beat_slots;
+  ar_entry_t                   ar_entry;
 
   assign ar_beat_slots = TXN_SLOTS_W'(beat_slots(ar_i.size));
   assign ar_entry = '{

@@ -156,7 +156,7 @@ module pyl_tl_req_resp
   assign finish = issue && last_beat;
 
   assign arr_ready_o = !cur_valid_q || finish;
-  assign new_take_o  = fast;
+  assign new_take_o = fast;
 
   always_comb begin
     cur_valid_d = cur_valid_q;

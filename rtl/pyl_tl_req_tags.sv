@@ -60,14 +60,14 @@ module pyl_tl_req_tags
     input  res_t                     res_done_idx_i,
 
     // Arrival order, and the entry being added to it
-    output logic    arr_valid_o,
-    input  logic    arr_ready_i,
+    output logic       arr_valid_o,
+    input  logic       arr_ready_i,
     output arrive_t    arr_o,
     output cbuf_addr_t arr_base_o,
     output logic       arr_empty_o,
-    output logic    new_valid_o,
-    output arrive_t new_o,
-    input  logic    new_take_i,
+    output logic       new_valid_o,
+    output arrive_t    new_o,
+    input  logic       new_take_i,
 
     // Local answers
     input  logic   local_wr_valid_i,
@@ -91,18 +91,18 @@ module pyl_tl_req_tags
   // ===========================================================================
   // Tag table
   // ===========================================================================
-  logic       [          1:0] state_d   [TAGS];
-  logic       [          1:0] state_q   [TAGS];
-  tag_info_t                  info_q    [TAGS];
-  cbuf_addr_t                 base_q    [TAGS];
-  res_t                       res_q     [TAGS];
-  logic       [          4:0] received_d[TAGS];
-  logic       [          4:0] received_q[TAGS];
-  logic       [  STAMP_W-1:0] stamp_q   [TAGS];
-  logic       [         31:0] resp_d    [TAGS];
-  logic       [         31:0] resp_q    [TAGS];
-  logic       [          1:0] age_d     [TAGS];
-  logic       [          1:0] age_q     [TAGS];
+  logic       [        1:0] state_d   [TAGS];
+  logic       [        1:0] state_q   [TAGS];
+  tag_info_t                info_q    [TAGS];
+  cbuf_addr_t               base_q    [TAGS];
+  res_t                     res_q     [TAGS];
+  logic       [        4:0] received_d[TAGS];
+  logic       [        4:0] received_q[TAGS];
+  logic       [STAMP_W-1:0] stamp_q   [TAGS];
+  logic       [       31:0] resp_d    [TAGS];
+  logic       [       31:0] resp_q    [TAGS];
+  logic       [        1:0] age_d     [TAGS];
+  logic       [        1:0] age_q     [TAGS];
   logic [TAGS-1:0] rx_done_d, rx_done_q;
   logic [TAGS-1:0] answered_d, answered_q;
   logic [TAGS-1:0] queued_d, queued_q;
@@ -139,7 +139,7 @@ module pyl_tl_req_tags
   res_t res_tail_d, res_tail_q;
   logic [RES_W:0] res_count_d, res_count_q;
   logic res_full_d, res_full_q;
-  logic              res_release;
+  logic res_release;
 
   // Free room and a full reservation list are kept in registers, so the room
   // check is one compare against the transaction's slots.
@@ -277,9 +277,9 @@ module pyl_tl_req_tags
   localparam logic [1:0] AGE_EXPIRED = 2'd2;
 
   logic [TIMEOUT_W-1:0] now_d, now_q;
-  logic                 tick_d, tick_q;
-  logic                 head_expired;
-  logic                 retire;
+  logic tick_d, tick_q;
+  logic head_expired;
+  logic retire;
 
   always_comb begin
     now_d  = now_q + TIMEOUT_W'(1);
