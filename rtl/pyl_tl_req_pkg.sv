@@ -11,7 +11,9 @@ package pyl_tl_req_pkg;
   localparam int unsigned NP_IDS = 8;
   localparam int unsigned ARRIVE_DEPTH = 128;
   localparam int unsigned ARR_CNT_W = $clog2(ARRIVE_DEPTH) + 1;
-  // Arrival entries are padded to the 64-bit word of the register-file macro
+  // Arrival entries are padded to the macro's 64-bit word. At their own 32
+  // bits the queue is exactly 4,096 bits and the RAM wrapper would keep it in
+  // flops, which take about ten times the area of the one macro.
   localparam int unsigned ARRIVE_RAM_W = 64;
   localparam int unsigned RES_ENTRIES = TAGS;
   localparam int unsigned RES_W = $clog2(RES_ENTRIES);
