@@ -278,6 +278,7 @@ module pyl_tl_req_tags
 
   logic [TIMEOUT_W-1:0] now_d, now_q;
   logic tick_d, tick_q;
+  logic timer_on_q;
   logic head_expired;
   logic retire;
 
@@ -307,7 +308,7 @@ module pyl_tl_req_tags
   // Tags of an ended session keep retiring after the next session is up,
   // because the session can be down for fewer cycles than there are tags.
   assign head_expired = !session_up_i || ended_q[head_q]
-                      || (cpl_timeout_i != '0 && age_q[head_q] == AGE_EXPIRED);
+                      || (timer_on_q && age_q[head_q] == AGE_EXPIRED);
   assign retire       = list_count_q != '0 && head_expired && !up_valid_i
                       && !(ik_active_i && ik_tag_i == head_q);
 
@@ -316,17 +317,19 @@ module pyl_tl_req_tags
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q     <= '0;
-      tick_q    <= 1'b0;
-      timeout_o <= 1'b0;
+      now_q      <= '0;
+      tick_q     <= 1'b0;
+      timer_on_q <= 1'b0;
+      timeout_o  <= 1'b0;
       for (int t = 0; t < TAGS; t++) begin
         age_q[t] <= '0;
       end
     end else begin
-      now_q     <= now_d;
-      tick_q    <= tick_d;
-      timeout_o <= retire && session_up_i && !ended_q[head_q];
-      age_q     <= age_d;
+      now_q      <= now_d;
+      tick_q     <= tick_d;
+      timer_on_q <= cpl_timeout_i != '0;
+      timeout_o  <= retire && session_up_i && !ended_q[head_q];
+      age_q      <= age_d;
     end
   end
 
@@ -373,9 +376,15 @@ module pyl_tl_req_tags
 
   // The response path takes a completion itself while the queue is empty.
   // Other entries always pass through the queue, so nothing waits on the
-  // response path's decision but a completion.
+  // response path's decision but a completion, and the entry offered is
+  // built from the update register alone.
   assign new_valid_o = first_chunk;
-  assign new_o       = arr_entry;
+  assign new_o = '{
+          is_local: 1'b0,
+          is_write: info_q[up_tag_i].is_write,
+          tag: up_tag_i,
+          local_answer: '0
+      };
 
   pyl_tl_req_arrive u_arrive (
       .clk_i      (clk_i),
