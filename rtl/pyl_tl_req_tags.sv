@@ -23,6 +23,7 @@ module pyl_tl_req_tags
     input  tag_info_t                   alloc_info_i,
     input  logic                        append_valid_i,
     input  tag_t                        append_tag_i,
+    input  logic                        append_sent_i,
     input  logic                        np_idle_i,
 
     // Lookup and updates, from the completion intake
@@ -59,13 +60,14 @@ module pyl_tl_req_tags
     input  res_t                     res_done_idx_i,
 
     // Arrival order, and the entry being added to it
-    output logic    arr_valid_o,
-    input  logic    arr_ready_i,
-    output arrive_t arr_o,
-    output logic    new_valid_o,
-    output logic    new_cpl_o,
-    output arrive_t new_o,
-    input  logic    new_take_i,
+    output logic       arr_valid_o,
+    input  logic       arr_ready_i,
+    output arrive_t    arr_o,
+    output cbuf_addr_t arr_base_o,
+    output logic       arr_empty_o,
+    output logic       new_valid_o,
+    output arrive_t    new_o,
+    input  logic       new_take_i,
 
     // Local answers
     input  logic   local_wr_valid_i,
@@ -85,22 +87,22 @@ module pyl_tl_req_tags
   localparam logic [1:0] TAG_FREE = 2'd0;
   localparam logic [1:0] TAG_OUT = 2'd1;
   localparam logic [1:0] TAG_RETIRED = 2'd2;
-  localparam int unsigned ARR_CNT_W = $clog2(ARRIVE_DEPTH) + 1;
 
   // ===========================================================================
   // Tag table
   // ===========================================================================
-  logic       [          1:0] state_d   [TAGS];
-  logic       [          1:0] state_q   [TAGS];
-  tag_info_t                  info_q    [TAGS];
-  cbuf_addr_t                 base_q    [TAGS];
-  res_t                       res_q     [TAGS];
-  logic       [          4:0] received_d[TAGS];
-  logic       [          4:0] received_q[TAGS];
-  logic       [  STAMP_W-1:0] stamp_q   [TAGS];
-  logic       [         31:0] resp_d    [TAGS];
-  logic       [         31:0] resp_q    [TAGS];
-  logic       [TIMEOUT_W-1:0] issue_q   [TAGS];
+  logic       [        1:0] state_d   [TAGS];
+  logic       [        1:0] state_q   [TAGS];
+  tag_info_t                info_q    [TAGS];
+  cbuf_addr_t               base_q    [TAGS];
+  res_t                     res_q     [TAGS];
+  logic       [        4:0] received_d[TAGS];
+  logic       [        4:0] received_q[TAGS];
+  logic       [STAMP_W-1:0] stamp_q   [TAGS];
+  logic       [       31:0] resp_d    [TAGS];
+  logic       [       31:0] resp_q    [TAGS];
+  logic       [        1:0] age_d     [TAGS];
+  logic       [        1:0] age_q     [TAGS];
   logic [TAGS-1:0] rx_done_d, rx_done_q;
   logic [TAGS-1:0] answered_d, answered_q;
   logic [TAGS-1:0] queued_d, queued_q;
@@ -130,23 +132,23 @@ module pyl_tl_req_tags
   // Room ring and reservations
   // ===========================================================================
   logic [ROOM_W-1:0] alloc_ptr_d, alloc_ptr_q;
-  logic [ROOM_W-1:0] free_ptr_d, free_ptr_q;
+  logic [ROOM_W-1:0] room_free_d, room_free_q;
   logic [TXN_SLOTS_W-1:0] res_size_q[RES_ENTRIES];
   logic [RES_ENTRIES-1:0] res_done_d, res_done_q;
   res_t res_head_d, res_head_q;
   res_t res_tail_d, res_tail_q;
   logic [RES_W:0] res_count_d, res_count_q;
-  logic [ROOM_W-1:0] room_used;
-  logic              res_release;
+  logic res_full_d, res_full_q;
+  logic res_release;
 
-  assign room_used = alloc_ptr_q - free_ptr_q;
-  assign room_ok_o   = (ROOM_W'(CBUF_SLOTS) - room_used >= ROOM_W'(room_slots_i))
-                     && res_count_q < (RES_W + 1)'(RES_ENTRIES);
+  // Free room and a full reservation list are kept in registers, so the room
+  // check is one compare against the transaction's slots.
+  assign room_ok_o   = room_free_q >= ROOM_W'(room_slots_i) && !res_full_q;
   assign res_release = res_count_q != '0 && res_done_q[res_head_q];
 
   always_comb begin
     alloc_ptr_d = alloc_ptr_q;
-    free_ptr_d  = free_ptr_q;
+    room_free_d = room_free_q;
     res_done_d  = res_done_q;
     res_head_d  = res_head_q;
     res_tail_d  = res_tail_q;
@@ -156,29 +158,33 @@ module pyl_tl_req_tags
       res_done_d[res_done_idx_i] = 1'b1;
     end
     if (res_release) begin
-      free_ptr_d  = free_ptr_q + ROOM_W'(res_size_q[res_head_q]);
+      room_free_d = room_free_d + ROOM_W'(res_size_q[res_head_q]);
       res_head_d  = res_head_q + res_t'(1);
       res_count_d = res_count_d - (RES_W + 1)'(1);
     end
     if (alloc_valid_i && alloc_read_i) begin
       alloc_ptr_d            = alloc_ptr_q + ROOM_W'(room_slots_i);
+      room_free_d            = room_free_d - ROOM_W'(room_slots_i);
       res_done_d[res_tail_q] = 1'b0;
       res_tail_d             = res_tail_q + res_t'(1);
       res_count_d            = res_count_d + (RES_W + 1)'(1);
     end
+    res_full_d = res_count_d == (RES_W + 1)'(RES_ENTRIES);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_ptr_q <= '0;
-      free_ptr_q  <= '0;
+      room_free_q <= ROOM_W'(CBUF_SLOTS);
+      res_full_q  <= 1'b0;
       res_done_q  <= '0;
       res_head_q  <= '0;
       res_tail_q  <= '0;
       res_count_q <= '0;
     end else begin
       alloc_ptr_q <= alloc_ptr_d;
-      free_ptr_q  <= free_ptr_d;
+      room_free_q <= room_free_d;
+      res_full_q  <= res_full_d;
       res_done_q  <= res_done_d;
       res_head_q  <= res_head_d;
       res_tail_q  <= res_tail_d;
@@ -265,16 +271,44 @@ module pyl_tl_req_tags
   // ===========================================================================
   // Completion timer
   // ===========================================================================
-  logic [TIMEOUT_W-1:0] now_q;
-  logic [TIMEOUT_W-1:0] head_age;
-  logic                 head_expired;
-  logic                 retire;
+  // A tick every CPL_TIMEOUT cycles ages every queued tag, and a tag expires
+  // at its second tick, so it is answered between CPL_TIMEOUT and twice that
+  // after it was queued. Two bits per tag replace a time stamp.
+  localparam logic [1:0] AGE_EXPIRED = 2'd2;
 
-  assign head_age = now_q - issue_q[head_q];
+  logic [TIMEOUT_W-1:0] now_d, now_q;
+  logic tick_d, tick_q;
+  logic timer_on_q;
+  logic head_expired;
+  logic retire;
+
+  always_comb begin
+    now_d  = now_q + TIMEOUT_W'(1);
+    tick_d = 1'b0;
+    if (cpl_timeout_i == '0) begin
+      now_d = '0;
+    end else if (now_d >= cpl_timeout_i) begin
+      now_d  = '0;
+      tick_d = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      age_d[t] = age_q[t];
+      if (tick_q && age_q[t] != AGE_EXPIRED) begin
+        age_d[t] = age_q[t] + 2'd1;
+      end
+    end
+    if (append_valid_i) begin
+      age_d[append_tag_i] = '0;
+    end
+  end
+
   // Tags of an ended session keep retiring after the next session is up,
   // because the session can be down for fewer cycles than there are tags.
   assign head_expired = !session_up_i || ended_q[head_q]
-                      || (cpl_timeout_i != '0 && head_age >= cpl_timeout_i);
+                      || (timer_on_q && age_q[head_q] == AGE_EXPIRED);
   assign retire       = list_count_q != '0 && head_expired && !up_valid_i
                       && !(ik_active_i && ik_tag_i == head_q);
 
@@ -283,11 +317,19 @@ module pyl_tl_req_tags
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q     <= '0;
-      timeout_o <= 1'b0;
+      now_q      <= '0;
+      tick_q     <= 1'b0;
+      timer_on_q <= 1'b0;
+      timeout_o  <= 1'b0;
+      for (int t = 0; t < TAGS; t++) begin
+        age_q[t] <= '0;
+      end
     end else begin
-      now_q     <= now_q + TIMEOUT_W'(1);
-      timeout_o <= retire && session_up_i && !ended_q[head_q];
+      now_q      <= now_d;
+      tick_q     <= tick_d;
+      timer_on_q <= cpl_timeout_i != '0;
+      timeout_o  <= retire && session_up_i && !ended_q[head_q];
+      age_q      <= age_d;
     end
   end
 
@@ -297,7 +339,6 @@ module pyl_tl_req_tags
   logic                    arr_push;
   arrive_t                 arr_entry;
   logic    [ARR_CNT_W-1:0] arr_count;
-  logic                    arr_fifo_ready;
   logic                    first_chunk;
   logic                    retire_push;
   logic                    local_ok;
@@ -333,24 +374,28 @@ module pyl_tl_req_tags
     end
   end
 
-  // The response path takes the entry itself while the queue is empty
-  assign new_valid_o = arr_push;
-  assign new_cpl_o   = first_chunk;
-  assign new_o       = arr_entry;
+  // The response path takes a completion itself while the queue is empty.
+  // Other entries always pass through the queue, so nothing waits on the
+  // response path's decision but a completion, and the entry offered is
+  // built from the update register alone.
+  assign new_valid_o = first_chunk;
+  assign new_o = '{
+          is_local: 1'b0,
+          is_write: info_q[up_tag_i].is_write,
+          tag: up_tag_i,
+          local_answer: '0
+      };
 
-  pyl_tl_req_fifo #(
-      .data_t(arrive_t),
-      .DEPTH (ARRIVE_DEPTH)
-  ) u_arrive_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(arr_push && !new_take_i),
-      .ready_o(arr_fifo_ready),
-      .data_i (arr_entry),
-      .valid_o(arr_valid_o),
-      .ready_i(arr_ready_i),
-      .data_o (arr_o),
-      .count_o(arr_count)
+  pyl_tl_req_arrive u_arrive (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (arr_push && !new_take_i),
+      .push_data_i(arr_entry),
+      .valid_o    (arr_valid_o),
+      .ready_i    (arr_ready_i),
+      .data_o     (arr_o),
+      .empty_o    (arr_empty_o),
+      .count_o    (arr_count)
   );
 
   // ===========================================================================
@@ -383,9 +428,9 @@ module pyl_tl_req_tags
       end
     end
 
-    // A read of the ended session that reached the transmitter only after the
-    // end is sent in the next one, so its tag waits for that completion.
-    if (append_valid_i && ended_q[append_tag_i] && !info_q[append_tag_i].is_write) begin
+    // A request taken by the transmitter only after the end is sent in the
+    // next session, so its tag waits for that completion.
+    if (append_valid_i && append_sent_i && ended_q[append_tag_i]) begin
       stale_d[append_tag_i] = 1'b1;
     end
 
@@ -470,9 +515,6 @@ module pyl_tl_req_tags
     if (up_valid_i) begin
       stamp_q[up_tag_i] <= up_stamp_i;
     end
-    if (append_valid_i) begin
-      issue_q[append_tag_i] <= now_q;
-    end
   end
 
   // ===========================================================================
@@ -480,10 +522,11 @@ module pyl_tl_req_tags
   // ===========================================================================
   logic [7:0] used_d, used_q;
 
+  // Counted from the registered states, one cycle behind
   always_comb begin
     used_d = '0;
     for (int t = 0; t < TAGS; t++) begin
-      used_d = used_d + 8'(state_d[t] != TAG_FREE);
+      used_d = used_d + 8'(state_q[t] != TAG_FREE);
     end
   end
 
@@ -510,25 +553,25 @@ module pyl_tl_req_tags
   assign rs_resp_o = resp_q[rs_tag_i];
   assign rs_base_o = base_q[rs_tag_i];
   assign rs_res_o = res_q[rs_tag_i];
+  assign arr_base_o = base_q[arr_o.tag];
 
-  assign busy_o = used_q != '0 || list_count_q != '0 || res_count_q != '0 || arr_valid_o
+  assign busy_o = used_q != '0 || list_count_q != '0 || res_count_q != '0 || !arr_empty_o
                   || timeout_o;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `PYL_ASSERT(a_arrive_room, (arr_push && !new_take_i) |-> arr_fifo_ready)
-  `PYL_ASSERT(a_take_offered, new_take_i |-> arr_push)
+  `PYL_ASSERT(a_take_offered, new_take_i |-> new_valid_o)
   `PYL_ASSERT(a_alloc_free, alloc_valid_i |-> tag_avail_o)
   `PYL_ASSERT(a_alloc_room, (alloc_valid_i && alloc_read_i) |-> room_ok_o)
   `PYL_ASSERT(a_append_out, append_valid_i |-> state_q[append_tag_i] == TAG_OUT)
   `PYL_ASSERT(a_update_out, up_valid_i |-> state_q[up_tag_i] == TAG_OUT)
   `PYL_ASSERT(a_list_bound, list_count_q <= (TAG_W + 1)'(TAGS))
-  `PYL_ASSERT(a_room_bound, room_used <= ROOM_W'(CBUF_SLOTS))
+  `PYL_ASSERT(a_room_bound, room_free_q <= ROOM_W'(CBUF_SLOTS))
   `PYL_ASSERT(a_release_order, rs_done_i |-> state_q[rs_done_tag_i] != TAG_FREE)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {tag_avail_o, room_ok_o, arr_valid_o, busy_o})
-  `PYL_ASSERT(a_stale_ended, stale_q[head_q] |-> ended_q[head_q])
   `PYL_COVER(c_timeout, retire && session_up_i)
+  `PYL_ASSERT(a_stale_ended, stale_q[head_q] |-> ended_q[head_q])
   `PYL_COVER(c_ended_retire, retire && session_up_i && ended_q[head_q])
   `PYL_COVER(c_stale_retire, retire && stale_q[head_q])
   `PYL_COVER(c_tags_exhausted, !tag_avail_o)
