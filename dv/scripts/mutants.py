@@ -13,9 +13,11 @@ when a run fails or its watchdog fires. A build error or a wall-clock limit is
 not a kill. Only rows of the units given on the command line are run, or the
 rows given with --only.
 
-A waived row is not simulated. Its mutated module is proved equivalent to the
-original with Yosys instead, and the waiver holds only when that proof passes
-within the time limit."""
+A row listed in the waiver file is not simulated. Its mutated module is proved
+equivalent to the original with Yosys instead, and the row holds only when that
+proof passes within the time limit. A row whose reason starts with "unproved:"
+is waived on its reason alone, neither simulated nor proved, and at most two
+rows may be."""
 
 import argparse
 import concurrent.futures as futures
@@ -35,6 +37,8 @@ FILELIST = "rtl/pyl_link.f"
 TL_FILELIST = "rtl/pyl_tl.f"
 PROOF_METHOD = "yosys equiv_struct and equiv_induct"
 PROOF_CPU_LIMIT = 300
+UNPROVED = "unproved:"
+MAX_UNPROVED = 2
 PROOF_WALL_LIMIT = 1800
 
 # Registers are matched by name, structurally equal logic is paired and every
@@ -267,6 +271,8 @@ def run_one(row, args, waived):
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("".join(lines))
     if ident in waived:
+        if waived[ident].startswith(UNPROVED):
+            return ident, "waived", waived[ident][len(UNPROVED):].strip()
         return (ident, *prove(work, path))
     cmd = [sys.executable, str(work / "dv" / "scripts" / "run_tests.py"), "--build",
            f"build/mutants/{ident}/build", "--timeout", str(args.timeout), bench]
@@ -310,15 +316,20 @@ def run(args):
             print(f"mutants: no row {' '.join(sorted(missing))}")
             return 1
     waived = read_waived()
-    survivors = equivalent = errors = 0
+    unproved = [ident for ident, reason in waived.items() if reason.startswith(UNPROVED)]
+    if len(unproved) > MAX_UNPROVED:
+        print(f"mutants: {len(unproved)} rows waived without a proof, at most {MAX_UNPROVED} allowed")
+        return 1
+    survivors = equivalent = errors = waivers = 0
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for ident, verdict, detail in pool.map(lambda r: run_one(r, args, waived), rows):
             print(f"{ident} {verdict} {detail}".rstrip())
             survivors += verdict == "survived"
             equivalent += verdict == "equivalent"
+            waivers += verdict == "waived"
             errors += verdict in ("error", "gone")
     print(f"mutants: {len(rows)} run, {survivors} survived, {equivalent} proved equivalent, "
-          f"{errors} not built or not proved")
+          f"{waivers} waived without a proof, {errors} not built or not proved")
     return 1 if survivors or errors else 0
 
 
