@@ -19,10 +19,10 @@ WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 RTL_FILE = re.compile(r"^rtl/[^/]+\.sv$")
 COVER_MACRO = re.compile(r"`PYL_COVER\(\s*(\w+)")
 
-# RTL measured, by file list, and the benches left out with it. The
-# transaction layer joins once it is feature complete.
-MEASURED_LISTS = ["rtl/pyl_link.f"]
-LEFT_OUT_BENCH = re.compile(r"^tl(_|$)")
+# RTL measured, by file list, each from its own benches. A file in two lists is
+# measured once, in the first, from that list's benches.
+MEASURED_LISTS = [("rtl/pyl_link.f", "link"), ("rtl/pyl_tl.f", "tl")]
+TL_BENCH = re.compile(r"^tl(_|$)")
 WAIVER_LINE = re.compile(r'^(\S+)\s+(\S+)\s+"((?:[^"\\]|\\.)*)"\s+(\S.*)$')
 
 RECORD = re.compile(r"^C '((?:\x01[^\x01\x02]+\x02[^\x01]*)+)' (\d+)$")
@@ -131,54 +131,17 @@ def percent(hit, total):
     return f"{100.0 * hit / total:6.1f}%" if total else "      -"
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("benches", nargs="*", help="bench folders, default: all")
-    parser.add_argument("--build", default="build/cov")
-    parser.add_argument("--threshold", type=float, default=90.0)
-    parser.add_argument("--report-only", action="store_true",
-                        help="use the data files of the last run")
-    args = parser.parse_args()
+def list_of(bench):
+    return "tl" if TL_BENCH.match(bench.name) else "link"
 
-    build = ROOT / args.build
+
+def measure(label, names, data_files, waivers, places, sources, args, build):
+    """Merges the data of one list's benches and checks that list's files.
+    Returns the report lines and the errors."""
     errors = []
-
-    benches = [ROOT / b for b in args.benches] if args.benches else (
-        sorted((ROOT / "dv" / "unit").glob("*/tests.txt"))
-        + sorted((ROOT / "dv").glob("*/tests.txt")))
-    benches = [b.parent if b.name == "tests.txt" else b for b in benches]
-    if not args.benches:
-        benches = [b for b in benches if not LEFT_OUT_BENCH.match(b.name)]
-
-    # Runs
-    if not args.report_only:
-        command = [sys.executable, "-u", str(ROOT / "dv" / "scripts" / "run_tests.py"),
-                   "--coverage", "--build", args.build,
-                   *(str(b.relative_to(ROOT)) for b in benches)]
-        print("+ " + " ".join(command[1:]), flush=True)
-        if subprocess.run(command, cwd=ROOT).returncode != 0:
-            errors.append("run_tests.py reported failing runs")
-
-    # Data of every run, a known failure may leave none
-    known = run_tests.read_known()
-    data_files = []
-    for bench in benches:
-        for name, _ in run_tests.read_tests(bench, set()):
-            data = build / bench.name / "coverage" / f"{name}.dat"
-            key = f"{bench.relative_to(ROOT / 'dv')}/{name}"
-            if data.exists():
-                data_files.append(str(data))
-            elif key in known:
-                print(f"note: no coverage data from known failure {key}")
-            else:
-                errors.append(f"no coverage data from {key}")
-    if not data_files:
-        print("FAIL coverage: no coverage data")
-        return 1
-
-    # Merge and annotate
     merged = build / "merged.dat"
     annotate = build / "annotate"
+    build.mkdir(parents=True, exist_ok=True)
     merged.unlink(missing_ok=True)
     shutil.rmtree(annotate, ignore_errors=True)
     for tool, output in ((["--write", str(merged), *data_files], merged),
@@ -187,38 +150,24 @@ def main():
         result = subprocess.run(["verilator_coverage", *tool], cwd=ROOT,
                                 stdout=subprocess.DEVNULL)
         if result.returncode != 0 or not output.exists():
-            print(f"FAIL coverage: verilator_coverage {tool[0]} failed")
-            return 1
+            return [], [f"{label}: verilator_coverage {tool[0]} failed"]
 
-    # Points of the RTL
-    listed = {line for name in MEASURED_LISTS
-              for line in (ROOT / name).read_text().split() if RTL_FILE.match(line)}
-    sources = {f"rtl/{p.name}": p.read_text().splitlines()
-               for p in sorted((ROOT / "rtl").glob("*.sv")) if f"rtl/{p.name}" in listed}
+    # Points of this list's files
     points = read_points(merged, errors)
     measured = {key[0] for key in points}
-    stale = sorted(name for name in measured - set(sources) if not (ROOT / name).exists())
-    measured &= set(sources)
+    stale = sorted(name for name in measured if name not in sources)
     if stale:
         errors.append("coverage data of files no longer in rtl/: " + " ".join(stale))
-
-    # Waivers
-    waivers = read_waivers(errors)
-    places = []
-    for waiver in waivers:
-        place, error = locate(waiver, sources)
-        places.append(place)
-        if error:
-            errors.append(error)
+    measured &= names
 
     # Line/block and branch totals per file
-    table = {name: {"line": [0, 0], "branch": [0, 0], "waived": 0} for name in sources}
+    table = {name: {"line": [0, 0], "branch": [0, 0], "waived": 0} for name in sorted(names)}
     uncovered, waived_hit = [], []
     for key, count in points.items():
-        name, line, _, kind, label = key
+        name, line, _, kind, tag = key
         if kind not in ("line", "branch") or name not in table:
             continue
-        waiver = waived(name, line, kind, label, waivers, places)
+        waiver = waived(name, line, kind, tag, waivers, places)
         if waiver:
             waiver["used"] += 1
             table[name]["waived"] += 1
@@ -233,13 +182,12 @@ def main():
 
     # A run of some benches leaves other files without data, so they are not checked
     for waiver, place in zip(waivers, places):
-        if args.benches and waiver["file"] not in measured:
+        if waiver["file"] not in names or (args.benches and waiver["file"] not in measured):
             continue
         if place is not None and not waiver["used"] and waiver["kind"] != "cover":
             errors.append(f"{waiver['where']}: no coverage point on {waiver['file']}:{place[0]}")
 
-    report = []
-    report.append(f"{'file':28} {'line/block':>20} {'branch':>20} {'waived':>7}")
+    report = [f"{'file':28} {'line/block':>20} {'branch':>20} {'waived':>7}"]
     total = {"line": [0, 0], "branch": [0, 0], "waived": 0}
     for name, row in table.items():
         cells = []
@@ -254,54 +202,49 @@ def main():
         else:
             report.append(f"{name:28} {'no points':>20}")
     cells = [f"{total[k][0]:5d}/{total[k][1]:<5d} {percent(*total[k])}" for k in ("line", "branch")]
-    report.append(f"{'total':28} {cells[0]:>20} {cells[1]:>20} {total['waived']:7d}")
+    report.append(f"{'total ' + label:28} {cells[0]:>20} {cells[1]:>20} {total['waived']:7d}")
 
-    # Cover points, every PYL_COVER of the RTL
+    # Cover points, every PYL_COVER of the list's files
     hits = collections.defaultdict(int)
-    for (name, _, _, kind, label), count in points.items():
+    for (name, _, _, kind, tag), count in points.items():
         if kind == "user":
-            hits[(name, label)] += count
+            hits[(name, tag)] += count
     covers = []
-    for name, lines in sources.items():
-        for number, text in enumerate(lines, 1):
+    for name in sorted(names):
+        for number, text in enumerate(sources[name], 1):
             covers.extend((name, number, m.group(1)) for m in COVER_MACRO.finditer(text))
     width = max([len(f"{n}:{l} {c}") for n, l, c in covers] + [11])
     report.append("")
     report.append(f"{'cover point':{width}} {'hits':>10}")
     missed = []
-    for name, number, label in covers:
+    for name, number, tag in covers:
         if args.benches and name not in measured:
             continue
-        count = hits.get((name, label))
-        waiver = waived(name, number, "user", label, waivers, places)
+        count = hits.get((name, tag))
+        waiver = waived(name, number, "user", tag, waivers, places)
         status = ""
         if not count and waiver:
             waiver["used"] += 1
             status = f"  waived, {waiver['where']}"
         elif not count:
             status = "  MISSED" if count is not None else "  MISSED, not elaborated in any bench"
-            missed.append(f"{name}:{number} {label}")
-        report.append(f"{name + ':' + str(number) + ' ' + label:{width}} {count or 0:10d}{status}")
-
-    # Line numbers of the data hold only for the sources each bench was built from
-    changed = stale_sources(build, benches)
-    if changed:
-        errors.append("changed since the coverage build, run again: " + " ".join(sorted(changed)))
+            missed.append(f"{name}:{number} {tag}")
+        report.append(f"{name + ':' + str(number) + ' ' + tag:{width}} {count or 0:10d}{status}")
 
     # Uncovered points with their source text
     with open(build / "uncovered.txt", "w") as handle:
-        for name, line, column, kind, label in sorted(uncovered):
+        for name, line, column, kind, tag in sorted(uncovered):
             text = sources[name][line - 1].strip() if line <= len(sources[name]) else ""
-            handle.write(f"{name}:{line}:{column} {kind}/{label}  {text}\n")
+            handle.write(f"{name}:{line}:{column} {kind}/{tag}  {text}\n")
     with open(build / "waived_hit.txt", "w") as handle:
-        for (name, line, column, kind, label), count, where in waived_hit:
-            handle.write(f"{name}:{line}:{column} {kind}/{label} hit {count} times, {where}\n")
+        for (name, line, column, kind, tag), count, where in waived_hit:
+            handle.write(f"{name}:{line}:{column} {kind}/{tag} hit {count} times, {where}\n")
 
-    # Verdict
+    # Verdict of the list
     for kind in ("line", "branch"):
         hit, count = total[kind]
         if not count or 100.0 * hit / count < args.threshold:
-            errors.append(f"RTL {kind} coverage {percent(hit, count).strip()} is below "
+            errors.append(f"{label} RTL {kind} coverage {percent(hit, count).strip()} is below "
                           f"{args.threshold:g}%")
     errors.extend(f"cover point never hit: {m}" for m in missed)
     report.append("")
@@ -310,8 +253,95 @@ def main():
     report.append(f"waived points that were hit: {len(waived_hit)}, listed in "
                   f"{os.path.relpath(build / 'waived_hit.txt', ROOT)}")
     report.append(f"annotated sources: {os.path.relpath(annotate, ROOT)}")
+    return report, errors
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("benches", nargs="*", help="bench folders, default: all")
+    parser.add_argument("--build", default="build/cov")
+    parser.add_argument("--threshold", type=float, default=90.0)
+    parser.add_argument("--jobs", type=int, help="passed on to run_tests.py")
+    parser.add_argument("--report-only", action="store_true",
+                        help="use the data files of the last run")
+    args = parser.parse_args()
+
+    build = ROOT / args.build
+    errors = []
+
+    benches = [ROOT / b for b in args.benches] if args.benches else (
+        sorted((ROOT / "dv" / "unit").glob("*/tests.txt"))
+        + sorted((ROOT / "dv").glob("*/tests.txt")))
+    benches = [b.parent if b.name == "tests.txt" else b for b in benches]
+
+    # Runs
+    if not args.report_only:
+        command = [sys.executable, "-u", str(ROOT / "dv" / "scripts" / "run_tests.py"),
+                   "--coverage", "--build", args.build,
+                   *(["--jobs", str(args.jobs)] if args.jobs else []),
+                   *(str(b.relative_to(ROOT)) for b in benches)]
+        print("+ " + " ".join(command[1:]), flush=True)
+        if subprocess.run(command, cwd=ROOT).returncode != 0:
+            errors.append("run_tests.py reported failing runs")
+
+    # Data of every run by list, a known failure may leave none
+    known = run_tests.read_known()
+    data_files = collections.defaultdict(list)
+    for bench in benches:
+        for name, _ in run_tests.read_tests(bench, set()):
+            data = build / bench.name / "coverage" / f"{name}.dat"
+            key = f"{bench.relative_to(ROOT / 'dv')}/{name}"
+            if data.exists():
+                data_files[list_of(bench)].append(str(data))
+            elif key in known:
+                print(f"note: no coverage data from known failure {key}")
+            else:
+                errors.append(f"no coverage data from {key}")
+
+    # Files of each list, a shared file only in the first
+    sources = {f"rtl/{p.name}": p.read_text().splitlines() for p in sorted((ROOT / "rtl").glob("*.sv"))}
+    owned = {}
+    for filelist, label in MEASURED_LISTS:
+        for line in (ROOT / filelist).read_text().split():
+            if RTL_FILE.match(line) and line in sources:
+                owned.setdefault(line, label)
+
+    # Waivers
+    waivers = read_waivers(errors)
+    places = []
+    for waiver in waivers:
+        place, error = locate(waiver, {n: t for n, t in sources.items() if n in owned})
+        places.append(place)
+        if error:
+            errors.append(error)
+
+    # Each list from its own benches
+    report = []
+    for filelist, label in MEASURED_LISTS:
+        names = {n for n, owner in owned.items() if owner == label}
+        if not data_files[label]:
+            if args.benches:
+                report.append(f"{filelist}: no bench of this list was run, not checked")
+            else:
+                errors.append(f"{filelist}: no coverage data")
+            report.append("")
+            continue
+        report.append(f"{filelist}, from the benches of {label}")
+        lines, list_errors = measure(label, names, data_files[label], waivers,
+                                     places, sources, args, build / label)
+        report.extend(lines)
+        report.append("")
+        errors.extend(list_errors)
+
+    # Line numbers of the data hold only for the sources each bench was built from
+    changed = stale_sources(build, benches)
+    if changed:
+        errors.append("changed since the coverage build, run again: " + " ".join(sorted(changed)))
+
+    # Verdict
     report.extend(f"FAIL coverage: {e}" for e in errors)
     report.append("PASS coverage" if not errors else f"{len(errors)} coverage check(s) failed")
+    build.mkdir(parents=True, exist_ok=True)
     (build / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
     return 1 if errors else 0
