@@ -14,7 +14,7 @@ FORMAL_PROOFS := $(FORMAL_LINK) $(FORMAL_TL)
 FORMAL_TASKS_rx_tracker    := prove full reach
 FORMAL_TASKS_retry         := prove any_credit full reach
 FORMAL_TASKS_tl_req_fifo   := prove4 prove3 prove1 reach
-FORMAL_TASKS_tl_tx_credit  := prove reach
+FORMAL_TASKS_tl_tx_credit  := prove bounded reach
 FORMAL_TASKS_tl_rx_session := prove reach
 FORMAL_DEEP_TASKS          := wrap deep
 

@@ -36,6 +36,8 @@ module pyl_fv_tl_rx_session
   // Fewest cycles between two inits of the peer
   localparam int unsigned INIT_GAP = 4;
 
+  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
+
   // Cycles from a cause to the session end it brings
   localparam int unsigned END_BOUND = 2;
 
@@ -136,6 +138,7 @@ module pyl_fv_tl_rx_session
   logic                 peer_init_q;
   logic                 opened_q;
   logic                 granted_q;
+  logic [QUIET_W-1:0]   quiet_q;
   logic                 open_init;
   logic                 own_pending;
   logic                 cause;
@@ -170,7 +173,11 @@ module pyl_fv_tl_rx_session
       peer_init_q    <= 1'b0;
       opened_q       <= 1'b0;
       granted_q      <= 1'b0;
+      quiet_q        <= '0;
     end else begin
+      if (quiet_q != QUIET_W'(QUIET_CYCLES)) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
       link_q      <= link_up_i;
       enable_q    <= enable_i;
       up_q        <= session_up;
@@ -291,6 +298,10 @@ module pyl_fv_tl_rx_session
       ap_cap_down : assert (!peer_cap_valid || !up_q || session_end);
       ap_freed_up : assert (!peer_freed_valid || session_up || session_end);
       ap_up_granted : assert (!session_up || granted_q || peer_cap_valid);
+
+      // Quiet after reset, nothing sent and no init taken
+      ap_quiet : assert ((quiet_q == QUIET_W'(QUIET_CYCLES))
+                         || !(init_send || init_received || peer_cap_valid));
 
       // Reached cases
       cp_up : cover (session_up);

@@ -38,7 +38,7 @@ module pyl_fv_tl_tx_credit
   localparam int unsigned DATA_LIMIT = 1 << (CREDIT_W - 1);
 
   // Cycles from a freeing to its update on the control port
-  localparam int unsigned UPDATE_BOUND = CREDIT_BOUND + 2;
+  localparam int unsigned UPDATE_BOUND = CREDIT_BOUND;
 
   // Largest step of this end's freed counts in one update
   localparam int unsigned OWN_STEP_MAX = 8;
@@ -318,7 +318,7 @@ module pyl_fv_tl_tx_credit
       // Reached cases
       cp_zero_credit_init : cover (ctrl_valid && ctrl_init && (avail == '0) && session_up_i);
       cp_update : cover (ctrl_valid && !ctrl_init && ctrl_taken_i);
-      cp_p_spent : cover (session_up_i && (avail.p_hdr == '0) && !cleared_q);
+      cp_p_spent : cover (consume_p_i && (avail.p_hdr == CAP_HDR_W'(1)));
       cp_lost : cover (p_lost);
     end
   end

@@ -33,6 +33,7 @@ module pyl_sva_tl_rx_session
   localparam int unsigned INIT_BOUND = 3;
   localparam int unsigned INIT_GAP = 4;
   localparam int unsigned END_BOUND = 2;
+  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
 
   // ===========================================================================
   // Shadow state
@@ -55,6 +56,7 @@ module pyl_sva_tl_rx_session
   logic                 peer_open_q;
   logic                 opened_q;
   logic                 granted_q;
+  logic [QUIET_W-1:0]   quiet_q;
   logic                 open_init;
   logic                 own_pending;
   logic                 cause;
@@ -83,7 +85,11 @@ module pyl_sva_tl_rx_session
       peer_open_q      <= 1'b0;
       opened_q         <= 1'b0;
       granted_q        <= 1'b0;
+      quiet_q          <= '0;
     end else begin
+      if (quiet_q != QUIET_W'(QUIET_CYCLES)) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
       link_q      <= link_up_i;
       enable_q    <= enable_i;
       up_q        <= session_up_o;
@@ -182,6 +188,9 @@ module pyl_sva_tl_rx_session
   `PYL_ASSERT(ap_cap_down, peer_cap_valid_o |-> (!up_q || session_end_o))
   `PYL_ASSERT(ap_freed_up, peer_freed_valid_o |-> (session_up_o || session_end_o))
   `PYL_ASSERT(ap_up_granted, session_up_o |-> (granted_q || peer_cap_valid_o))
+
+  `PYL_ASSERT(ap_quiet, (quiet_q != QUIET_W'(QUIET_CYCLES))
+                        |-> !(init_send_o || init_received_o || peer_cap_valid_o))
 
   `PYL_COVER(cp_restart, restart_q && session_end_o)
   `PYL_COVER(cp_answer, init_send_o && init_reply_o && init_sent_flag_o)

@@ -39,7 +39,7 @@ module pyl_sva_tl_tx_credit
   localparam int unsigned KINDS = 4;
   localparam int unsigned HDR_LIMIT = (1 << CAP_HDR_W) - 1;
   localparam int unsigned DATA_LIMIT = 1 << (CREDIT_W - 1);
-  localparam int unsigned UPDATE_BOUND = CREDIT_BOUND + 2;
+  localparam int unsigned UPDATE_BOUND = CREDIT_BOUND;
   localparam int unsigned OWN_STEP_MAX = 8;
 
   typedef logic [ROOM_W-1:0] room_t;
