@@ -28,10 +28,9 @@ module pyl_fv_tl_rx_session
   // ===========================================================================
   // Constants
   // ===========================================================================
-  // Cycles from an init that asks for an answer to the answer's request, with
-  // the transmitter's own init on the stream within INIT_BOUND cycles
-  localparam int unsigned ANSWER_BOUND = 6;
-  localparam int unsigned INIT_BOUND = 3;
+  // Cycles from an init that asks for an answer to the answer's request, not
+  // counting those in which an init of this end waits for the transmitter
+  localparam int unsigned ANSWER_BOUND = 1;
 
   // Fewest cycles between two inits of the peer
   localparam int unsigned INIT_GAP = 4;
@@ -126,7 +125,6 @@ module pyl_fv_tl_rx_session
   logic                 sent_flag_q;
   logic                 init_pending_q;
   logic                 init_reply_q;
-  logic [1:0]           init_age_q;
   logic [2:0]           gap_q;
   credit_cap_t          init_cap_q;
   logic                 answer_owed_q;
@@ -161,7 +159,6 @@ module pyl_fv_tl_rx_session
       sent_flag_q    <= 1'b0;
       init_pending_q <= 1'b0;
       init_reply_q   <= 1'b0;
-      init_age_q     <= '0;
       gap_q          <= '1;
       init_cap_q     <= '0;
       answer_owed_q  <= 1'b0;
@@ -197,11 +194,6 @@ module pyl_fv_tl_rx_session
         gap_q <= '0;
       end else if (gap_q != '1) begin
         gap_q <= gap_q + 1'b1;
-      end
-      if (init_send || !init_pending_q) begin
-        init_age_q <= '0;
-      end else if (init_age_q != '1) begin
-        init_age_q <= init_age_q + 1'b1;
       end
 
       // An opening init taken by the unit is owed an answer until one is asked for
@@ -240,7 +232,7 @@ module pyl_fv_tl_rx_session
 
       if (!answer_owed_q || init_send) begin
         answer_age_q <= '0;
-      end else if (answer_age_q != '1) begin
+      end else if ((answer_age_q != '1) && !init_pending_q) begin
         answer_age_q <= answer_age_q + 1'b1;
       end
     end
@@ -261,9 +253,8 @@ module pyl_fv_tl_rx_session
       assume (!(init_valid_i && init_hdr_i.reply) || opened_q);
       assume (!credit_valid_i || ((credit_hdr_i.mtype == MSG_CREDIT) && (credit_hdr_i.len == '0)));
 
-      // Transmitter reports each init it was asked for, once, a cycle later at the earliest
+      // Transmitter reports each init it was asked for, once
       assume (!init_sent_i || init_pending_q);
-      assume (!(init_pending_q && (init_age_q == 2'(INIT_BOUND - 1))) || init_sent_i || init_send);
     end
   end
 

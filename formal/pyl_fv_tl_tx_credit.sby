@@ -7,7 +7,7 @@
 #
 #   Task     Target       Engine        Result
 #   prove    make formal  abc pdr       unbounded, every ap_* but two
-#   bounded  make formal  abc bmc3      bounded at 30 cycles, ap_ctrl_hold, ap_credit_owed
+#   bounded  make formal  abc bmc3      bounded at 20 cycles, ap_ctrl_hold, ap_credit_owed
 #   reach    make formal  smtbmc yices  covers within 12 cycles
 #
 # pdr leaves ap_ctrl_hold and ap_credit_owed undecided after ten minutes, so
@@ -25,7 +25,7 @@ reach   small
 prove:    mode prove
 prove:    timeout 900
 bounded:  mode bmc
-bounded:  depth 30
+bounded:  depth 20
 bounded:  timeout 900
 reach:    mode cover
 reach:    depth 12

@@ -33,15 +33,12 @@ module pyl_fv_tl_tx_credit
   localparam int unsigned ROOM_W = CREDIT_W + 1;
   localparam int unsigned KINDS = 4;
 
-  // Largest grant and freed step, so that counts modulo 4,096 stay unambiguous
+  // Largest grant of a kind, so that counts modulo 4,096 stay unambiguous
   localparam int unsigned HDR_LIMIT = (1 << CAP_HDR_W) - 1;
   localparam int unsigned DATA_LIMIT = 1 << (CREDIT_W - 1);
 
   // Cycles from a freeing to its update on the control port
   localparam int unsigned UPDATE_BOUND = CREDIT_BOUND;
-
-  // Largest step of this end's freed counts in one update
-  localparam int unsigned OWN_STEP_MAX = 8;
 
   typedef logic [ROOM_W-1:0] room_t;
   typedef logic [CREDIT_W-1:0] count_t;
@@ -178,14 +175,17 @@ module pyl_fv_tl_tx_credit
   credit_cnt_t own_q;
   credit_cnt_t reported_q;
   logic [4:0]  owed_age_q;
+  logic        own_over;
 
-  logic [CREDIT_W-1:0] own_step;
-
+  // Freed and not yet reported, never less than before, at most what a kind holds
   always_comb begin
-    own_step = '0;
+    own_over = '0;
     for (int kind = 0; kind < KINDS; kind++) begin
-      if (count_t'(own_freed_i[kind*CREDIT_W+:CREDIT_W] - own_q[kind*CREDIT_W+:CREDIT_W]) > own_step) begin
-        own_step = own_freed_i[kind*CREDIT_W+:CREDIT_W] - own_q[kind*CREDIT_W+:CREDIT_W];
+      if ((room_t'(count_t'(own_freed_i[kind*CREDIT_W+:CREDIT_W]
+                            - reported_q[kind*CREDIT_W+:CREDIT_W])) > limit_kind[kind])
+          || (count_t'(own_freed_i[kind*CREDIT_W+:CREDIT_W] - reported_q[kind*CREDIT_W+:CREDIT_W])
+              < count_t'(own_q[kind*CREDIT_W+:CREDIT_W] - reported_q[kind*CREDIT_W+:CREDIT_W]))) begin
+        own_over = 1'b1;
       end
     end
   end
@@ -204,7 +204,7 @@ module pyl_fv_tl_tx_credit
       reported_q     <= '0;
       owed_age_q     <= '0;
     end else begin
-      offer_q      <= ctrl_valid & ~ctrl_taken_i;
+      offer_q <= ctrl_valid & ~ctrl_taken_i;
 
       // Init requested, taken by the formatter, accepted at the port
       if (init_send_i) begin
@@ -259,13 +259,14 @@ module pyl_fv_tl_tx_credit
                                         <= limit_kind[kind]));
       end
 
-      // Completer frees a few credits a cycle, counts only grow
-      assume (!own_freed_valid_i || (own_step <= OWN_STEP_MAX));
+      // Counts start again at 0 between sessions, and never run ahead of the
+      // last report by more than a kind can hold
+      assume (!own_freed_valid_i || ((own_freed_i == '0) && !session_up_i) || !own_over);
 
       // Arbiter: one start a cycle, in session, within the credits offered
       assume (!(consume_p_i && consume_np_i));
       assume (!(consume_p_i || consume_np_i) || session_up_i);
-      assume (consume_data_i < LEN_W'(MSG_MAX));
+      assume (!(consume_p_i || consume_np_i) || (consume_data_i < LEN_W'(MSG_MAX)));
       assume (!consume_p_i || ((avail.p_hdr != '0) && (avail.p_data >= CAP_DATA_W'(consume_data_i))));
       assume (!consume_np_i || ((avail.np_hdr != '0) && (avail.np_data >= CAP_DATA_W'(consume_data_i))));
 

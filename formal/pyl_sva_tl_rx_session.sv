@@ -29,8 +29,7 @@ module pyl_sva_tl_rx_session
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam int unsigned ANSWER_BOUND = 6;
-  localparam int unsigned INIT_BOUND = 3;
+  localparam int unsigned ANSWER_BOUND = 1;
   localparam int unsigned INIT_GAP = 4;
   localparam int unsigned END_BOUND = 2;
   localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
@@ -44,7 +43,6 @@ module pyl_sva_tl_rx_session
   logic                 sent_flag_q;
   logic                 init_pending_q;
   logic                 init_reply_q;
-  logic [1:0]           init_age_q;
   logic [2:0]           gap_q;
   credit_cap_t          init_cap_q;
   logic                 answer_owed_q;
@@ -73,7 +71,6 @@ module pyl_sva_tl_rx_session
       sent_flag_q      <= 1'b0;
       init_pending_q   <= 1'b0;
       init_reply_q     <= 1'b0;
-      init_age_q       <= '0;
       gap_q            <= '1;
       init_cap_q       <= '0;
       answer_owed_q    <= 1'b0;
@@ -112,11 +109,6 @@ module pyl_sva_tl_rx_session
       end else if (gap_q != '1) begin
         gap_q <= gap_q + 1'b1;
       end
-      if (init_send_o || !init_pending_q) begin
-        init_age_q <= '0;
-      end else if (init_age_q != '1) begin
-        init_age_q <= init_age_q + 1'b1;
-      end
 
       // Answers owed and allowed
       if (init_send_o && init_reply_o) begin
@@ -136,7 +128,7 @@ module pyl_sva_tl_rx_session
       end
       if (!answer_owed_q || init_send_o) begin
         answer_age_q <= '0;
-      end else if (answer_age_q != '1) begin
+      end else if ((answer_age_q != '1) && !init_pending_q) begin
         answer_age_q <= answer_age_q + 1'b1;
       end
 
@@ -163,8 +155,6 @@ module pyl_sva_tl_rx_session
   `PYL_ASSUME(as_init_gap, init_valid_i |-> (gap_q >= 3'(INIT_GAP - 1)))
   `PYL_ASSUME(as_reply_opened, (init_valid_i && init_hdr_i.reply) |-> opened_q)
   `PYL_ASSUME(as_sent_pending, init_sent_i |-> init_pending_q)
-  `PYL_ASSUME(as_sent_bound,
-              (init_pending_q && (init_age_q == 2'(INIT_BOUND - 1))) |-> (init_sent_i || init_send_o))
 
   // ===========================================================================
   // Properties

@@ -40,7 +40,6 @@ module pyl_sva_tl_tx_credit
   localparam int unsigned HDR_LIMIT = (1 << CAP_HDR_W) - 1;
   localparam int unsigned DATA_LIMIT = 1 << (CREDIT_W - 1);
   localparam int unsigned UPDATE_BOUND = CREDIT_BOUND;
-  localparam int unsigned OWN_STEP_MAX = 8;
 
   typedef logic [ROOM_W-1:0] room_t;
   typedef logic [CREDIT_W-1:0] count_t;
@@ -126,16 +125,20 @@ module pyl_sva_tl_tx_credit
   credit_cnt_t         own_q;
   credit_cnt_t         reported_q;
   logic        [  4:0] owed_age_q;
-  count_t              own_step;
+  logic                own_over;
 
   assign init_hdr   = init_hdr_t'(ctrl_slot_o);
   assign credit_hdr = credit_hdr_t'(ctrl_slot_o);
 
+  // Freed and not yet reported, never less than before, at most what a kind holds
   always_comb begin
-    own_step = '0;
+    own_over = '0;
     for (int kind = 0; kind < KINDS; kind++) begin
-      if (count_t'(own_freed_i[kind*CREDIT_W+:CREDIT_W] - own_q[kind*CREDIT_W+:CREDIT_W]) > own_step) begin
-        own_step = own_freed_i[kind*CREDIT_W+:CREDIT_W] - own_q[kind*CREDIT_W+:CREDIT_W];
+      if ((room_t'(count_t'(own_freed_i[kind*CREDIT_W+:CREDIT_W]
+                            - reported_q[kind*CREDIT_W+:CREDIT_W])) > limit_kind[kind])
+          || (count_t'(own_freed_i[kind*CREDIT_W+:CREDIT_W] - reported_q[kind*CREDIT_W+:CREDIT_W])
+              < count_t'(own_q[kind*CREDIT_W+:CREDIT_W] - reported_q[kind*CREDIT_W+:CREDIT_W]))) begin
+        own_over = 1'b1;
       end
     end
   end
@@ -186,10 +189,11 @@ module pyl_sva_tl_tx_credit
   `PYL_ASSUME(as_up_granted, session_up_i |-> (!cleared_q || peer_cap_valid_i))
   `PYL_ASSUME(as_fall_end, (up_q && !session_up_i) |-> session_end_i)
   `PYL_ASSUME(as_peer_room, (peer_cap_valid_i || peer_freed_valid_i) |-> (room_over == '0))
-  `PYL_ASSUME(as_own_step, own_freed_valid_i |-> (own_step <= count_t'(OWN_STEP_MAX)))
+  `PYL_ASSUME(as_own_unreported,
+              own_freed_valid_i |-> (((own_freed_i == '0) && !session_up_i) || !own_over))
   `PYL_ASSUME(as_one_start, !(consume_p_i && consume_np_i))
   `PYL_ASSUME(as_start_up, (consume_p_i || consume_np_i) |-> session_up_i)
-  `PYL_ASSUME(as_start_len, consume_data_i < LEN_W'(MSG_MAX))
+  `PYL_ASSUME(as_start_len, (consume_p_i || consume_np_i) |-> (consume_data_i < LEN_W'(MSG_MAX)))
   `PYL_ASSUME(as_start_p,
               consume_p_i |-> ((avail_o.p_hdr != '0) && (avail_o.p_data >= CAP_DATA_W'(consume_data_i))))
   `PYL_ASSUME(as_start_np,

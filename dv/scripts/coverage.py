@@ -328,7 +328,7 @@ def main():
             continue
         report.append(f"{filelist}, from the benches of {label}")
         lines, list_errors = measure(label, names, data_files[label], waivers,
-                                     places, sources, args, build / label)
+                                     places, sources, args, build / pathlib.Path(filelist).stem)
         report.extend(lines)
         report.append("")
         errors.extend(list_errors)
