@@ -10,8 +10,9 @@
 #   reach   make formal  smtbmc yices  covers within 20 cycles
 #
 # The peer is assumed to send inits at least four cycles apart and to answer
-# only an opening init of this end. The transmitter is assumed to put each
-# requested init on the stream within three cycles.
+# only an opening init of this end. The answer bound of one cycle does not count
+# the cycles in which an init of this end waits for the transmitter, because
+# that init reaches the peer after the peer's own and serves as the answer.
 
 [tasks]
 prove
