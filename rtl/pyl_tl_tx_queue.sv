@@ -149,8 +149,9 @@ module pyl_tl_tx_queue
     assign forward_d[bank]  = bank_we[bank] && (bank_waddr[bank] == bank_raddr[bank]);
 
     pyl_ram_1r1w #(
-        .DEPTH(ROWS),
-        .WIDTH(SLOT_W)
+        .DEPTH      (ROWS),
+        .WIDTH      (SLOT_W),
+        .BUFFER_BITS(DATA_DEPTH * SLOT_W)
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (bank_we[bank]),
