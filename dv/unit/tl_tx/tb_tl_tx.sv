@@ -239,6 +239,8 @@ module tb_tl_tx;
   int                            latency_max;
   int                            latency_min;
   int                            latency_count;
+  int                            fill_data          [CLASSES];
+  int                            fill_headers       [CLASSES];
 
   // ===========================================================================
   // Message generation
@@ -414,6 +416,8 @@ module tb_tl_tx;
         if (cls == CLASS_NP) txn_cut[msg.txn] = 1'b1;
       end
     end
+    fill_data[cls] += int'(beat.count);
+    if (beat.eop) fill_headers[cls]++;
     if (cls == CLASS_P) begin
       push_beats++;
       push_slots += int'(beat.count) + int'(beat.sop);
@@ -1165,6 +1169,8 @@ module tb_tl_tx;
     push_beats          = 0;
     push_slots          = 0;
     tails_cut           = '{default: 0};
+    fill_data           = '{default: 0};
+    fill_headers        = '{default: 0};
     u_watchdog.set_limit(400000);
 
     rst_n          = 1'b0;
@@ -1190,6 +1196,7 @@ module tb_tl_tx;
       "session_end_tail":           run_session_end_tail();
       "rate_p_nine_slot":           run_rate();
       "reset_midtraffic":           run_reset();
+      "fill_drain":                 run_fill_drain();
       default:                      run_random();
     endcase
 
@@ -1488,6 +1495,97 @@ module tb_tl_tx;
     if (push_80_cycle - push_first_cycle != 79)
       fail("p port did not take the first 80 beats back to back");
     wait_drained(msgs * 10);
+  endtask
+
+  // ===========================================================================
+  // Queue fill and drain
+  // ===========================================================================
+  // Capacity of each transmit queue
+  localparam int QUEUE_HEADERS = 16;
+  localparam int QUEUE_DATA_SLOTS = 128;
+
+  // Data slots and whole messages a queue takes from a stream of equal
+  // messages before it must refuse the next beat
+  function automatic void fill_model(input msg_c msg, output int data, output int headers);
+    data    = 0;
+    headers = 0;
+    forever begin
+      foreach (msg.counts[beat]) begin
+        if (headers == QUEUE_HEADERS || data + msg.counts[beat] > QUEUE_DATA_SLOTS) return;
+        data += msg.counts[beat];
+        if (beat == msg.counts.size() - 1) headers++;
+      end
+    end
+  endfunction
+
+  // Every queue is filled to its data capacity while the session is down,
+  // from a random ring position, and then drained under random tx_axis
+  // backpressure. Message lengths of 9, 13 and 16 slots fill the data ring
+  // exactly, the first with its last header entry as well.
+  task automatic run_fill_drain();
+    int lengths[3];
+    lengths = '{9, 13, 16};
+    for (int round = 0; round < 6; round++) begin
+      int expect_data   [CLASSES];
+      int expect_headers[CLASSES];
+      int stalled;
+
+      // Random ring position
+      bring_up('{p_hdr: 8'd255, p_data: 16'd4000, np_hdr: 8'd255, np_data: 16'd4000});
+      dense    = 1'b0;
+      push_pct = 70;
+      gen_mix(range(1, 12), 1, 10);
+      wait_drained(2000);
+      end_session();
+      tick(5);
+      send_init(1'b0);
+
+      // Fill with the session down
+      dense    = 1'b1;
+      push_pct = 100;
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        int   len;
+        msg_c msg;
+        len = cls == CLASS_CPL ? 9 : lengths[(round + cls) % 3];
+        for (int index = 0; index < 24; index++) begin
+          case (cls)
+            CLASS_P:  msg = make_msg(cls, MSG_P_WR, len, next_txn++, 1'b1, 1'b0);
+            CLASS_NP: msg = make_msg(cls, MSG_NP_WR, len, next_txn++, 1'b1, chance(relaxed_pct));
+            default:  msg = make_msg(cls, MSG_CPL_RD, len, next_txn++, 1'b1, chance(relaxed_pct));
+          endcase
+          to_push[cls].push_back(msg);
+        end
+        fill_model(to_push[cls][0], expect_data[cls], expect_headers[cls]);
+        if (expect_data[cls] != QUEUE_DATA_SLOTS) fail("fill pattern does not reach the capacity");
+        fill_data[cls]    = 0;
+        fill_headers[cls] = 0;
+      end
+      stalled = 0;
+      for (int waited = 0; waited < 400 && stalled < 20; waited++) begin
+        tick();
+        stalled = (&(q_valid & ~q_ready)) ? stalled + 1 : 0;
+      end
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        $display("MEASURE fill_drain round %0d class %0d took %0d data slots, %0d messages", round,
+                 cls, fill_data[cls], fill_headers[cls]);
+        if (fill_data[cls] != expect_data[cls] || fill_headers[cls] != expect_headers[cls]) begin
+          fail($sformatf("class %0d queue took %0d data slots and %0d messages, expected %0d and %0d",
+                         cls, fill_data[cls], fill_headers[cls], expect_data[cls],
+                         expect_headers[cls]));
+        end
+      end
+      if (stalled < 20) fail("pushes did not stall on full queues");
+
+      // Drain under backpressure
+      dense          = 1'b0;
+      peer_cap       <= '{p_hdr: 8'd255, p_data: 16'd4000, np_hdr: 8'd255, np_data: 16'd4000};
+      peer_cap_valid <= 1'b1;
+      tick();
+      peer_cap_valid <= 1'b0;
+      session_up     <= 1'b1;
+      tick();
+      wait_drained(4000);
+    end
   endtask
 
   task automatic run_reset();
