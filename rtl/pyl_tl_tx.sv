@@ -61,8 +61,11 @@ module pyl_tl_tx
   logic        [CLASSES-1:0]                 head_valid;
   logic        [CLASSES-1:0][     LEN_W-1:0] head_len;
   logic        [CLASSES-1:0]                 hold;
+  logic                                      load;
+  logic        [CLASSES-1:0][     ADV_W-1:0] taken;
+  logic        [CLASSES-1:0][     ADV_W-1:0] placed;
   logic        [CLASSES-1:0]                 start;
-  logic        [CLASSES-1:0][     ADV_W-1:0] advance;
+  logic                                      release_p;
   logic        [CLASSES-1:0]                 pushed;
   logic        [CLASSES-1:0]                 dropped;
   logic        [CLASSES-1:0]                 pending;
@@ -103,6 +106,9 @@ module pyl_tl_tx
   localparam logic [CLASSES-1:0][3:0] DATA_TYPE = {MSG_CPL_RD, MSG_NP_DATA, MSG_P_DATA};
   localparam int unsigned HDR_DEPTH[CLASSES] = '{TX_P_HDR, TX_NP_HDR, TX_CPL_HDR};
   localparam int unsigned DATA_DEPTH[CLASSES] = '{TX_P_DATA, TX_NP_DATA, TX_CPL_DATA};
+  localparam bit [CLASSES-1:0] ORDERED = 3'b110;
+
+  assign release_p = start[CLASS_P] || dropped[CLASS_P];
 
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_queue
     pyl_tl_tx_queue #(
@@ -110,7 +116,8 @@ module pyl_tl_tx
         .DATA_DEPTH(DATA_DEPTH[cls]),
         .DROP_ALL  (DROP_ALL[cls]),
         .DROP_DATA (DROP_DATA[cls]),
-        .DATA_TYPE (DATA_TYPE[cls])
+        .DATA_TYPE (DATA_TYPE[cls]),
+        .ORDERED   (ORDERED[cls])
     ) u_queue (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -120,13 +127,16 @@ module pyl_tl_tx
         .stamp_i      (cls == CLASS_P ? p_stamp : stamp),
         .pushed_o     (pushed[cls]),
         .released_i   (released),
+        .release_i    (release_p),
         .session_end_i(session_end_i),
         .window_o     (window[cls]),
         .head_valid_o (head_valid[cls]),
         .head_len_o   (head_len[cls]),
         .hold_i       (hold[cls]),
+        .load_i       (load),
+        .taken_i      (taken[cls]),
+        .placed_i     (placed[cls]),
         .start_i      (start[cls]),
-        .advance_i    (advance[cls]),
         .dropped_o    (dropped[cls]),
         .pending_o    (pending[cls]),
         .busy_o       (queue_busy[cls])
@@ -176,8 +186,10 @@ module pyl_tl_tx
       .head_valid_i    (head_valid),
       .head_len_i      (head_len),
       .hold_o          (hold),
+      .load_o          (load),
+      .taken_o         (taken),
+      .placed_o        (placed),
       .start_o         (start),
-      .advance_o       (advance),
       .p_pushed_i      (pushed[CLASS_P]),
       .p_dropped_i     (dropped[CLASS_P]),
       .stamp_o         (stamp),

@@ -17,8 +17,10 @@ module pyl_tl_tx_format
     input  logic  [CLASSES-1:0]                 head_valid_i,
     input  logic  [CLASSES-1:0][     LEN_W-1:0] head_len_i,
     output logic  [CLASSES-1:0]                 hold_o,
+    output logic                                load_o,
+    output logic  [CLASSES-1:0][     ADV_W-1:0] taken_o,
+    output logic  [CLASSES-1:0][     ADV_W-1:0] placed_o,
     output logic  [CLASSES-1:0]                 start_o,
-    output logic  [CLASSES-1:0][     ADV_W-1:0] advance_o,
 
     // P counts for the stamps
     input  logic               p_pushed_i,
@@ -198,12 +200,16 @@ module pyl_tl_tx_format
   assign out_last_d = remaining_d == '0;
   assign out_init_d = ctrl_go && ctrl_init_i;
 
+  // Each queue gets the slots of its message in progress and those of its
+  // head if it starts, both from flops, and picks with the late load and start
+  assign load_o = load;
+
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_queue_ctrl
     assign out_class_d[cls] = grant_valid && grant == CLASS_W'(cls);
-    assign start_o[cls] = out_class_d[cls];
-    assign hold_o[cls] = remaining_q != '0 && current_q == CLASS_W'(cls);
-    assign advance_o[cls]   = !load ? '0
-        : ((current_q == CLASS_W'(cls)) ? take : '0) + (out_class_d[cls] ? placed : '0);
+    assign start_o[cls]     = out_class_d[cls];
+    assign hold_o[cls]      = remaining_q != '0 && current_q == CLASS_W'(cls);
+    assign taken_o[cls]     = (current_q == CLASS_W'(cls)) ? take : '0;
+    assign placed_o[cls]    = (head_len_i[cls] >= LEN_W'(room)) ? room : ADV_W'(head_len_i[cls]);
   end
 
   // ===========================================================================
@@ -296,6 +302,7 @@ module pyl_tl_tx_format
   `PYL_ASSERT(a_one_start, $onehot0(out_start_q))
   `PYL_ASSERT(a_grant_eligible, grant_valid |-> eligible[grant])
   `PYL_ASSERT(a_ctrl_alone, !(ctrl_go && grant_valid))
+  `PYL_ASSERT(a_placed_class, grant_valid |-> placed == placed_o[grant])
   `PYL_ASSERT(a_remaining_range, remaining_q < LEN_W'(MSG_MAX))
   `PYL_ASSERT(a_current_class, remaining_q != '0 |-> current_q < CLASS_W'(CLASSES))
   `PYL_ASSERT_KNOWN(a_known_ctrl, {tx_axis_tvalid_o, tx_axis_tlast_o, tx_axis_tuser_o,

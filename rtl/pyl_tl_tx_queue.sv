@@ -10,6 +10,8 @@ module pyl_tl_tx_queue
     parameter  bit                DROP_ALL   = 1'b0,
     parameter  bit                DROP_DATA  = 1'b0,
     parameter  logic        [3:0] DATA_TYPE  = 4'h0,
+    // Entries wait for the P messages queued before them
+    parameter  bit                ORDERED    = 1'b1,
     localparam int unsigned       LEN_W      = $clog2(MSG_MAX + 1),
     localparam int unsigned       ADV_W      = $clog2(BEAT_SLOTS + 1)
 ) (
@@ -25,6 +27,7 @@ module pyl_tl_tx_queue
 
     // P messages started or dropped, for the stamps
     input logic [STAMP_W-1:0] released_i,
+    input logic               release_i,
 
     input logic session_end_i,
 
@@ -33,8 +36,10 @@ module pyl_tl_tx_queue
     output logic                   head_valid_o,
     output logic  [     LEN_W-1:0] head_len_o,
     input  logic                   hold_i,
+    input  logic                   load_i,
+    input  logic  [     ADV_W-1:0] taken_i,
+    input  logic  [     ADV_W-1:0] placed_i,
     input  logic                   start_i,
-    input  logic  [     ADV_W-1:0] advance_i,
     output logic                   dropped_o,
 
     output logic pending_o,
@@ -57,7 +62,17 @@ module pyl_tl_tx_queue
   typedef struct packed {
     logic [LEN_W-1:0]   len;
     logic [STAMP_W-1:0] stamp;
+    logic               relaxed;
+    logic               data;
+    logic               last;
   } entry_t;
+
+  // Header fields that steer the queue
+  typedef struct packed {
+    logic relaxed;
+    logic data;
+    logic last;
+  } control_t;
 
   // ===========================================================================
   // State
@@ -68,7 +83,10 @@ module pyl_tl_tx_queue
 
   logic open_d, open_q;
   logic [LEN_W-1:0] open_len_d, open_len_q;
+  control_t open_control_d, open_control_q;
   logic [LEN_W-1:0] tail_d, tail_q;
+  entry_t head_d, head_q;
+  logic met_d, met_q;
 
   entry_t entry_q[HDR_DEPTH];
   slot_t header_q[HDR_DEPTH];
@@ -81,37 +99,64 @@ module pyl_tl_tx_queue
   logic [MSG_CNT_W-1:0] drop_count_d, drop_count_q;
   logic drop_data_d, drop_data_q;
 
-  logic accept;
-  logic push;
-  logic pop;
-  logic drop;
-  entry_t head;
-  slot_t head_slot;
-  hdr_common_t head_hdr;
-  entry_t push_entry;
-  logic [LEN_W-1:0] push_len;
-  logic [ADV_W-1:0] data_advance;
+  logic                    accept;
+  logic                    push;
+  logic                    pop;
+  logic                    drop;
+  slot_t                   head_slot;
+  entry_t                  push_entry;
+  logic        [LEN_W-1:0] push_len;
+  control_t                beat_control;
+  control_t                push_control;
+  hdr_common_t             beat_hdr;
+
+  // Read outcomes
+  logic        [ADV_W-1:0] advance_held;
+  logic        [ADV_W-1:0] advance_started;
+  logic        [PTR_W-1:0] rd_held;
+  logic        [PTR_W-1:0] rd_started;
+  logic        [PTR_W-1:0] rd_drop;
+  logic        [LEN_W-1:0] tail_held;
+  logic        [LEN_W-1:0] tail_started;
+  logic                    read_drop;
+  logic                    read_started;
+  logic                    read_held;
 
   // ===========================================================================
   // Write side
   // ===========================================================================
-  assign accept   = valid_i && ready_q;
-  assign push     = accept && beat_i.eop;
+  assign accept = valid_i && ready_q;
+  assign push = accept && beat_i.eop;
   assign push_len = (beat_i.sop ? LEN_W'(1) : open_len_q) + LEN_W'(beat_i.count);
 
+  assign beat_hdr = hdr_common_t'(beat_i.hdr[$bits(hdr_common_t)-1:0]);
+  assign beat_control = '{
+          relaxed: beat_hdr.relaxed,
+          data: beat_hdr.mtype == DATA_TYPE,
+          last: beat_hdr.last
+      };
+  assign push_control = beat_i.sop ? beat_control : open_control_q;
+
   always_comb begin
-    open_d     = open_q;
-    open_len_d = open_len_q;
+    open_d         = open_q;
+    open_len_d     = open_len_q;
+    open_control_d = open_control_q;
     if (accept) begin
-      open_d     = !beat_i.eop;
-      open_len_d = push_len;
+      open_d         = !beat_i.eop;
+      open_len_d     = push_len;
+      open_control_d = push_control;
     end
   end
 
-  assign push_entry.len   = push_len;
-  assign push_entry.stamp = stamp_i;
+  assign push_entry = '{
+          len: push_len,
+          stamp: stamp_i,
+          relaxed: push_control.relaxed,
+          data: push_control.data,
+          last: push_control.last
+      };
 
-  assign wr_ptr_d    = wr_ptr_q + PTR_W'(accept ? beat_i.count : '0);
+  assign wr_ptr_d = wr_ptr_q + PTR_W'(accept ? beat_i.count : '0);
   assign sop_count_d = sop_count_q + MSG_CNT_W'(accept && beat_i.sop);
 
   // ===========================================================================
@@ -132,21 +177,50 @@ module pyl_tl_tx_queue
 
   // Banks below the pointer's own bank hold the slots of the next row
   logic  [BANKS-1:0]            write_wrap;
-  logic  [BANKS-1:0]            read_wrap;
 
   assign write_wrap = (BANKS'(1) << wr_ptr_q[BANK_W-1:0]) - BANKS'(1);
-  assign read_wrap  = (BANKS'(1) << rd_ptr_d[BANK_W-1:0]) - BANKS'(1);
+
+  // Row of a bank's first slot at or after a ring position
+  function automatic logic [ROW_W-1:0] bank_row(logic [IDX_W-1:0] position, int unsigned bank);
+    bank_row = ROW_W'((position + IDX_W'(BANKS - 1 - bank)) >> BANK_W);
+  endfunction
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic [BANK_W-1:0] write_lane;
+    logic [ ROW_W-1:0] row_idle;
+    logic [ ROW_W-1:0] row_held;
+    logic [ ROW_W-1:0] row_started;
+    logic [ ROW_W-1:0] row_drop;
 
     assign write_lane = BANK_W'(bank) - wr_ptr_q[BANK_W-1:0];
 
     assign bank_we[bank]    = accept && ({1'b0, write_lane} < beat_i.count);
     assign bank_waddr[bank] = wr_ptr_q[IDX_W-1:BANK_W] + ROW_W'(write_wrap[bank]);
     assign bank_wdata[bank] = beat_i.slots[write_lane];
-    assign bank_raddr[bank] = rd_ptr_d[IDX_W-1:BANK_W] + ROW_W'(read_wrap[bank]);
-    assign forward_d[bank]  = bank_we[bank] && (bank_waddr[bank] == bank_raddr[bank]);
+
+    // Rows and forwarding for every outcome of the arbiter, picked late
+    assign row_idle    = bank_row(rd_ptr_q[IDX_W-1:0], bank);
+    assign row_held    = bank_row(rd_held[IDX_W-1:0], bank);
+    assign row_started = bank_row(rd_started[IDX_W-1:0], bank);
+    assign row_drop    = bank_row(rd_drop[IDX_W-1:0], bank);
+
+    always_comb begin
+      unique case (1'b1)
+        read_drop:    bank_raddr[bank] = row_drop;
+        read_started: bank_raddr[bank] = row_started;
+        read_held:    bank_raddr[bank] = row_held;
+        default:      bank_raddr[bank] = row_idle;
+      endcase
+    end
+
+    always_comb begin
+      unique case (1'b1)
+        read_drop:    forward_d[bank] = bank_we[bank] && bank_waddr[bank] == row_drop;
+        read_started: forward_d[bank] = bank_we[bank] && bank_waddr[bank] == row_started;
+        read_held:    forward_d[bank] = bank_we[bank] && bank_waddr[bank] == row_held;
+        default:      forward_d[bank] = bank_we[bank] && bank_waddr[bank] == row_idle;
+      endcase
+    end
 
     pyl_ram_1r1w #(
         .DEPTH      (ROWS),
@@ -199,9 +273,7 @@ module pyl_tl_tx_queue
   // ===========================================================================
   // Header FIFO
   // ===========================================================================
-  assign head      = entry_q[hdr_rd_q];
   assign head_slot = header_q[hdr_rd_q];
-  assign head_hdr  = hdr_common_t'(head_slot[$bits(hdr_common_t)-1:0]);
 
   // The header slot takes its entry at sop. The ready rule leaves that entry
   // free, and it stays out of the count until the eop beat.
@@ -217,14 +289,38 @@ module pyl_tl_tx_queue
     end
   end
 
-  // An NP or CPL entry leaves once every P message queued before it has
-  // started, or at once when relaxed. P entries are stamped with the count
-  // before their own push, so the check always passes for them.
-  logic [STAMP_W-1:0] stamp_gap;
-  logic               stamp_met;
+  logic visible;
+  assign visible = hdr_count_q != '0;
 
-  assign stamp_gap = released_i - head.stamp;
-  assign stamp_met = head_hdr.relaxed || !stamp_gap[STAMP_W-1];
+  // The head entry is registered, with the next entry or the one being
+  // pushed picked by a late pop, so that the arbiter starts from flops.
+  logic   [HDR_IDX_W-1:0] next_index;
+  entry_t                 stay_entry;
+  entry_t                 next_entry;
+
+  assign next_index = hdr_rd_q + HDR_IDX_W'(1);
+  assign stay_entry = (push && hdr_wr_q == hdr_rd_q) ? push_entry : entry_q[hdr_rd_q];
+  assign next_entry = (push && hdr_wr_q == next_index) ? push_entry : entry_q[next_index];
+  assign head_d     = pop ? next_entry : stay_entry;
+
+  // An NP or CPL entry leaves once every P message queued before it has
+  // started, or at once when relaxed. The count of released P messages only
+  // grows, so a head once met stays met and the stamps may wrap.
+  function automatic logic stamp_met(logic [STAMP_W-1:0] stamp);
+    logic [STAMP_W-1:0] gap;
+    gap       = released_i - stamp;
+    stamp_met = !gap[STAMP_W-1] || (release_i && gap == '1);
+  endfunction
+
+  if (ORDERED) begin : g_ordered
+    assign met_d = pop ? stamp_met(
+        next_entry.stamp
+    ) : ((visible && met_q) || stamp_met(
+        stay_entry.stamp
+    ));
+  end else begin : g_unordered
+    assign met_d = 1'b1;
+  end
 
   // ===========================================================================
   // Session end drops
@@ -233,24 +329,20 @@ module pyl_tl_tx_queue
   // one whose last beat is still to come. After them, data chunks are dropped
   // up to the chunk that ends their transaction, because the chunk that
   // opened it has left or was dropped.
-  logic visible;
-  logic head_is_data;
   logic drop_ready;
 
-  assign visible      = hdr_count_q != '0;
-  assign head_is_data = head_hdr.mtype == DATA_TYPE;
-  assign drop_ready   = visible && !hold_i;
-  assign drop         = drop_ready && (drop_count_q != '0 || (drop_data_q && head_is_data));
-  assign pop          = start_i || drop;
+  assign drop_ready  = visible && !hold_i;
+  assign drop        = drop_ready && (drop_count_q != '0 || (drop_data_q && head_q.data));
+  assign pop         = start_i || drop;
 
-  assign pop_count_d  = pop_count_q + MSG_CNT_W'(pop);
+  assign pop_count_d = pop_count_q + MSG_CNT_W'(pop);
 
   always_comb begin
     drop_count_d = drop_count_q;
     drop_data_d  = drop_data_q;
     if (drop && drop_count_q != '0) begin
       drop_count_d = drop_count_q - MSG_CNT_W'(1);
-    end else if (drop_ready && drop_data_q && (!head_is_data || head_hdr.last)) begin
+    end else if (drop_ready && drop_data_q && (!head_q.data || head_q.last)) begin
       drop_data_d = 1'b0;
     end
     if (session_end_i) begin
@@ -262,50 +354,111 @@ module pyl_tl_tx_queue
   // ===========================================================================
   // Read side
   // ===========================================================================
-  assign data_advance = advance_i - ADV_W'(start_i);
-  assign rd_ptr_d = rd_ptr_q + PTR_W'(data_advance) + (drop ? PTR_W'(head.len) - PTR_W'(1) : '0);
-  assign tail_d = tail_q + (start_i ? head.len : '0) - LEN_W'(advance_i);
+  // Every outcome is computed from flops and picked by the arbiter's late
+  // load and start. A drop never meets a load that moves this queue.
+
+  assign advance_held    = taken_i;
+  assign advance_started = taken_i + placed_i - ADV_W'(1);
+
+  assign rd_held         = rd_ptr_q + PTR_W'(advance_held);
+  assign rd_started      = rd_ptr_q + PTR_W'(advance_started);
+  assign rd_drop         = rd_ptr_q + PTR_W'(head_q.len) - PTR_W'(1);
+
+  assign tail_held       = tail_q - LEN_W'(taken_i);
+  assign tail_started    = tail_q + head_q.len - LEN_W'(taken_i) - LEN_W'(placed_i);
+
+  assign read_drop       = drop;
+  assign read_started    = !drop && load_i && start_i;
+  assign read_held       = !drop && load_i && !start_i;
+
+  always_comb begin
+    unique case (1'b1)
+      read_drop:    rd_ptr_d = rd_drop;
+      read_started: rd_ptr_d = rd_started;
+      read_held:    rd_ptr_d = rd_held;
+      default:      rd_ptr_d = rd_ptr_q;
+    endcase
+  end
+
+  always_comb begin
+    unique case (1'b1)
+      read_started: tail_d = tail_started;
+      read_held:    tail_d = tail_held;
+      default:      tail_d = tail_q;
+    endcase
+  end
+
   assign hdr_count_d = hdr_count_q + HDR_CNT_W'(push) - HDR_CNT_W'(pop);
 
   // Room for a whole beat and a header entry after this cycle
-  logic [PTR_W-1:0] used_d;
-  assign used_d = wr_ptr_d - rd_ptr_d;
-  assign ready_d = (used_d <= PTR_W'(DATA_DEPTH - BEAT_SLOTS)) && (hdr_count_d < HDR_CNT_W'(HDR_DEPTH));
+  localparam logic [PTR_W-1:0] USED_MAX = PTR_W'(DATA_DEPTH - BEAT_SLOTS);
+
+  logic [HDR_CNT_W-1:0] hdr_kept;
+  logic                 fits_idle;
+  logic                 fits_held;
+  logic                 fits_started;
+  logic                 fits_drop;
+  logic                 data_fits;
+  logic                 header_fits;
+
+  assign fits_idle    = PTR_W'(wr_ptr_d - rd_ptr_q) <= USED_MAX;
+  assign fits_held    = PTR_W'(wr_ptr_d - rd_held) <= USED_MAX;
+  assign fits_started = PTR_W'(wr_ptr_d - rd_started) <= USED_MAX;
+  assign fits_drop    = PTR_W'(wr_ptr_d - rd_drop) <= USED_MAX;
+
+  always_comb begin
+    unique case (1'b1)
+      read_drop:    data_fits = fits_drop;
+      read_started: data_fits = fits_started;
+      read_held:    data_fits = fits_held;
+      default:      data_fits = fits_idle;
+    endcase
+  end
+
+  assign hdr_kept    = hdr_count_q + HDR_CNT_W'(push);
+  assign header_fits = pop ? hdr_kept <= HDR_CNT_W'(HDR_DEPTH) : hdr_kept < HDR_CNT_W'(HDR_DEPTH);
+  assign ready_d     = data_fits && header_fits;
 
   // ===========================================================================
   // Registers
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q     <= '0;
-      rd_ptr_q     <= '0;
-      ready_q      <= 1'b0;
-      open_q       <= 1'b0;
-      open_len_q   <= '0;
-      tail_q       <= '0;
-      hdr_wr_q     <= '0;
-      hdr_rd_q     <= '0;
-      hdr_count_q  <= '0;
-      sop_count_q  <= '0;
-      pop_count_q  <= '0;
-      drop_count_q <= '0;
-      drop_data_q  <= 1'b0;
-      forward_q    <= '0;
+      wr_ptr_q       <= '0;
+      rd_ptr_q       <= '0;
+      ready_q        <= 1'b0;
+      open_q         <= 1'b0;
+      open_len_q     <= '0;
+      open_control_q <= '0;
+      tail_q         <= '0;
+      head_q         <= '0;
+      met_q          <= 1'b0;
+      hdr_wr_q       <= '0;
+      hdr_rd_q       <= '0;
+      hdr_count_q    <= '0;
+      sop_count_q    <= '0;
+      pop_count_q    <= '0;
+      drop_count_q   <= '0;
+      drop_data_q    <= 1'b0;
+      forward_q      <= '0;
     end else begin
-      wr_ptr_q     <= wr_ptr_d;
-      rd_ptr_q     <= rd_ptr_d;
-      ready_q      <= ready_d;
-      open_q       <= open_d;
-      open_len_q   <= open_len_d;
-      tail_q       <= tail_d;
-      hdr_wr_q     <= hdr_wr_q + HDR_IDX_W'(push);
-      hdr_rd_q     <= hdr_rd_q + HDR_IDX_W'(pop);
-      hdr_count_q  <= hdr_count_d;
-      sop_count_q  <= sop_count_d;
-      pop_count_q  <= pop_count_d;
-      drop_count_q <= drop_count_d;
-      drop_data_q  <= drop_data_d;
-      forward_q    <= forward_d;
+      wr_ptr_q       <= wr_ptr_d;
+      rd_ptr_q       <= rd_ptr_d;
+      ready_q        <= ready_d;
+      open_q         <= open_d;
+      open_len_q     <= open_len_d;
+      open_control_q <= open_control_d;
+      tail_q         <= tail_d;
+      head_q         <= head_d;
+      met_q          <= met_d;
+      hdr_wr_q       <= hdr_wr_q + HDR_IDX_W'(push);
+      hdr_rd_q       <= hdr_rd_q + HDR_IDX_W'(pop);
+      hdr_count_q    <= hdr_count_d;
+      sop_count_q    <= sop_count_d;
+      pop_count_q    <= pop_count_d;
+      drop_count_q   <= drop_count_d;
+      drop_data_q    <= drop_data_d;
+      forward_q      <= forward_d;
     end
   end
 
@@ -314,8 +467,8 @@ module pyl_tl_tx_queue
   // ===========================================================================
   assign ready_o      = ready_q;
   assign pushed_o     = push;
-  assign head_valid_o = visible && drop_count_q == '0 && !drop_data_q && stamp_met;
-  assign head_len_o   = head.len;
+  assign head_valid_o = visible && drop_count_q == '0 && !drop_data_q && (head_q.relaxed || met_q);
+  assign head_len_o   = head_q.len;
   assign dropped_o    = drop;
 
   assign pending_o    = hdr_count_d != '0;
@@ -326,15 +479,20 @@ module pyl_tl_tx_queue
   // ===========================================================================
   localparam int unsigned HDR_W = $bits(hdr_common_t);
 
-  slot_t       open_slot;
-  hdr_common_t open_hdr;
-  logic        unused_fields;
+  slot_t                   open_slot;
+  hdr_common_t             open_hdr;
+  hdr_common_t             head_hdr;
+  logic        [ADV_W-1:0] advance;
+  logic                    unused_fields;
 
   assign open_slot = beat_i.sop ? beat_i.hdr : header_q[hdr_wr_q];
   assign open_hdr = hdr_common_t'(open_slot[HDR_W-1:0]);
+  assign head_hdr = hdr_common_t'(head_slot[HDR_W-1:0]);
+  assign advance = !load_i ? '0 : taken_i + (start_i ? placed_i : '0);
 
-  assign unused_fields = ^{head_hdr.qos, head_hdr.strb, head_hdr.nbeats, head_hdr.beat, head_hdr.id,
-                           head_hdr.tag, head_hdr.len, open_slot[SLOT_W-1:HDR_W], open_hdr[HDR_W-1:4]};
+  assign unused_fields = ^{beat_hdr.qos, beat_hdr.strb, beat_hdr.nbeats, beat_hdr.beat, beat_hdr.id,
+                           beat_hdr.tag, beat_hdr.len, open_slot[SLOT_W-1:HDR_W], open_hdr[HDR_W-1:4],
+                           head_hdr};
 
   `PYL_ASSERT_HANDSHAKE(a_in, valid_i, ready_o, beat_i)
   `PYL_ASSERT(a_sop_order, accept |-> (beat_i.sop == !open_q))
@@ -344,10 +502,17 @@ module pyl_tl_tx_queue
   `PYL_ASSERT(a_len_field, push |-> (push_len == LEN_W'(open_hdr.len) + LEN_W'(1)))
   `PYL_ASSERT(a_len_max, accept |-> push_len <= LEN_W'(MSG_MAX))
   `PYL_ASSERT(a_start_head, start_i |-> head_valid_o)
-  `PYL_ASSERT(a_advance_held, PTR_W'(data_advance) <= wr_ptr_q - rd_ptr_q)
-  `PYL_ASSERT(a_advance_start, advance_i != '0 |-> (start_i || tail_q != '0))
-  `PYL_ASSERT(a_advance_tail, LEN_W'(advance_i) <= tail_q + (start_i ? head.len : '0))
-  `PYL_ASSERT(a_start_after_tail, start_i |-> LEN_W'(advance_i) > tail_q)
+  `PYL_ASSERT(a_advance_held, PTR_W'(advance - ADV_W'(start_i)) <= wr_ptr_q - rd_ptr_q)
+  `PYL_ASSERT(a_advance_start, advance != '0 |-> (start_i || tail_q != '0))
+  `PYL_ASSERT(a_advance_tail, LEN_W'(advance) <= tail_q + (start_i ? head_q.len : '0))
+  `PYL_ASSERT(a_start_after_tail, start_i |-> LEN_W'(advance) > tail_q)
+  `PYL_ASSERT(a_start_loaded, start_i |-> load_i && placed_i != '0)
+  `PYL_ASSERT(a_taken_tail, LEN_W'(taken_i) <= tail_q)
+  `PYL_ASSERT(a_drop_still, drop |-> !(load_i && (start_i || taken_i != '0)))
+  `PYL_ASSERT(a_head_entry, visible |-> head_q == entry_q[hdr_rd_q])
+  `PYL_ASSERT(
+      a_head_header,
+      visible |-> (head_q.relaxed == head_hdr.relaxed && head_q.data == (head_hdr.mtype == DATA_TYPE) && head_q.last == head_hdr.last))
   `PYL_ASSERT(a_tail_hold, (tail_q != '0) == hold_i)
   `PYL_ASSERT(a_used_range, (wr_ptr_q - rd_ptr_q) <= PTR_W'(DATA_DEPTH))
   `PYL_ASSERT(a_hdr_range, hdr_count_q <= HDR_CNT_W'(HDR_DEPTH))
