@@ -58,21 +58,19 @@ module pyl_tl_tx_queue
   localparam int unsigned HDR_CNT_W = HDR_IDX_W + 1;
   localparam int unsigned MSG_CNT_W = HDR_CNT_W + 1;
 
-  // Header entry, one per whole message, beside the header slot array
-  typedef struct packed {
-    logic [LEN_W-1:0]   len;
-    logic [STAMP_W-1:0] stamp;
-    logic               relaxed;
-    logic               data;
-    logic               last;
-  } entry_t;
-
   // Header fields that steer the queue
   typedef struct packed {
     logic relaxed;
     logic data;
     logic last;
   } control_t;
+
+  // Header entry, one per whole message, beside the header slot array
+  typedef struct packed {
+    logic [LEN_W-1:0]   len;
+    logic [STAMP_W-1:0] stamp;
+    control_t           control;
+  } entry_t;
 
   // ===========================================================================
   // State
@@ -148,13 +146,7 @@ module pyl_tl_tx_queue
     end
   end
 
-  assign push_entry = '{
-          len: push_len,
-          stamp: stamp_i,
-          relaxed: push_control.relaxed,
-          data: push_control.data,
-          last: push_control.last
-      };
+  assign push_entry = '{len: push_len, stamp: stamp_i, control: push_control};
 
   assign wr_ptr_d = wr_ptr_q + PTR_W'(accept ? beat_i.count : '0);
   assign sop_count_d = sop_count_q + MSG_CNT_W'(accept && beat_i.sop);
@@ -290,6 +282,8 @@ module pyl_tl_tx_queue
   end
 
   logic visible;
+  logic head_met;
+
   assign visible = hdr_count_q != '0;
 
   // The head entry is registered, with the next entry or the one being
@@ -304,8 +298,9 @@ module pyl_tl_tx_queue
   assign head_d     = pop ? next_entry : stay_entry;
 
   // An NP or CPL entry leaves once every P message queued before it has
-  // started, or at once when relaxed. The count of released P messages only
-  // grows, so a head once met stays met and the stamps may wrap.
+  // started, or at once when relaxed. The result is registered, so this
+  // cycle's release counts. The count of released P messages only grows,
+  // and a head once met stays met however long it waits.
   function automatic logic stamp_met(logic [STAMP_W-1:0] stamp);
     logic [STAMP_W-1:0] gap;
     gap       = released_i - stamp;
@@ -313,14 +308,17 @@ module pyl_tl_tx_queue
   endfunction
 
   if (ORDERED) begin : g_ordered
-    assign met_d = pop ? stamp_met(
-        next_entry.stamp
-    ) : ((visible && met_q) || stamp_met(
-        stay_entry.stamp
-    ));
+    logic stay_met;
+    logic next_met;
+
+    assign stay_met = (visible && met_q) || stamp_met(stay_entry.stamp);
+    assign next_met = stamp_met(next_entry.stamp);
+    assign met_d    = pop ? next_met : stay_met;
   end else begin : g_unordered
     assign met_d = 1'b1;
   end
+
+  assign head_met = head_q.control.relaxed || met_q;
 
   // ===========================================================================
   // Session end drops
@@ -332,7 +330,7 @@ module pyl_tl_tx_queue
   logic drop_ready;
 
   assign drop_ready  = visible && !hold_i;
-  assign drop        = drop_ready && (drop_count_q != '0 || (drop_data_q && head_q.data));
+  assign drop        = drop_ready && (drop_count_q != '0 || (drop_data_q && head_q.control.data));
   assign pop         = start_i || drop;
 
   assign pop_count_d = pop_count_q + MSG_CNT_W'(pop);
@@ -342,7 +340,7 @@ module pyl_tl_tx_queue
     drop_data_d  = drop_data_q;
     if (drop && drop_count_q != '0) begin
       drop_count_d = drop_count_q - MSG_CNT_W'(1);
-    end else if (drop_ready && drop_data_q && (!head_q.data || head_q.last)) begin
+    end else if (drop_ready && drop_data_q && (!head_q.control.data || head_q.control.last)) begin
       drop_data_d = 1'b0;
     end
     if (session_end_i) begin
@@ -465,14 +463,14 @@ module pyl_tl_tx_queue
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign ready_o      = ready_q;
-  assign pushed_o     = push;
-  assign head_valid_o = visible && drop_count_q == '0 && !drop_data_q && (head_q.relaxed || met_q);
-  assign head_len_o   = head_q.len;
-  assign dropped_o    = drop;
+  assign ready_o = ready_q;
+  assign pushed_o = push;
+  assign head_valid_o = visible && drop_count_q == '0 && !drop_data_q && head_met;
+  assign head_len_o = head_q.len;
+  assign dropped_o = drop;
 
-  assign pending_o    = hdr_count_d != '0;
-  assign busy_o       = hdr_count_d != '0 && (drop_count_d != '0 || drop_data_d);
+  assign pending_o = hdr_count_d != '0;
+  assign busy_o = hdr_count_d != '0 && (drop_count_d != '0 || drop_data_d);
 
   // ===========================================================================
   // Assertions
@@ -483,16 +481,22 @@ module pyl_tl_tx_queue
   hdr_common_t             open_hdr;
   hdr_common_t             head_hdr;
   logic        [ADV_W-1:0] advance;
+  control_t                head_control;
   logic                    unused_fields;
 
   assign open_slot = beat_i.sop ? beat_i.hdr : header_q[hdr_wr_q];
   assign open_hdr = hdr_common_t'(open_slot[HDR_W-1:0]);
   assign head_hdr = hdr_common_t'(head_slot[HDR_W-1:0]);
   assign advance = !load_i ? '0 : taken_i + (start_i ? placed_i : '0);
+  assign head_control = '{
+          relaxed: head_hdr.relaxed,
+          data: head_hdr.mtype == DATA_TYPE,
+          last: head_hdr.last
+      };
 
   assign unused_fields = ^{beat_hdr.qos, beat_hdr.strb, beat_hdr.nbeats, beat_hdr.beat, beat_hdr.id,
-                           beat_hdr.tag, beat_hdr.len, open_slot[SLOT_W-1:HDR_W], open_hdr[HDR_W-1:4],
-                           head_hdr};
+                           beat_hdr.tag, beat_hdr.len, open_slot[SLOT_W-1:HDR_W],
+                           open_hdr[HDR_W-1:4], head_hdr};
 
   `PYL_ASSERT_HANDSHAKE(a_in, valid_i, ready_o, beat_i)
   `PYL_ASSERT(a_sop_order, accept |-> (beat_i.sop == !open_q))
@@ -510,9 +514,7 @@ module pyl_tl_tx_queue
   `PYL_ASSERT(a_taken_tail, LEN_W'(taken_i) <= tail_q)
   `PYL_ASSERT(a_drop_still, drop |-> !(load_i && (start_i || taken_i != '0)))
   `PYL_ASSERT(a_head_entry, visible |-> head_q == entry_q[hdr_rd_q])
-  `PYL_ASSERT(
-      a_head_header,
-      visible |-> (head_q.relaxed == head_hdr.relaxed && head_q.data == (head_hdr.mtype == DATA_TYPE) && head_q.last == head_hdr.last))
+  `PYL_ASSERT(a_head_header, visible |-> head_q.control == head_control)
   `PYL_ASSERT(a_tail_hold, (tail_q != '0) == hold_i)
   `PYL_ASSERT(a_used_range, (wr_ptr_q - rd_ptr_q) <= PTR_W'(DATA_DEPTH))
   `PYL_ASSERT(a_hdr_range, hdr_count_q <= HDR_CNT_W'(HDR_DEPTH))
