@@ -265,8 +265,11 @@ module pyl_tl_tx_credit
   assign p_lost_o = p_lost_q;
   assign p_lost_count_o = p_lost_count_q;
 
-  assign busy_o = init_pending_d || init_accepted_i || p_lost_d
-      || (freed_any && session_up_i) || (peer_valid_d && queued_i);
+  // The clock also runs from the peer's init until the session starts while
+  // freeing is unreported, because the start wakes nothing and the update is
+  // due from it
+  assign busy_o = init_pending_d || init_accepted_i || p_lost_d || (freed_any && session_up_i)
+      || (peer_valid_d && (queued_i || freed_any));
 
   // ===========================================================================
   // Assertions

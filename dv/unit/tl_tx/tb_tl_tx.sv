@@ -1191,7 +1191,7 @@ module tb_tl_tx;
       "credits_exhausted_returned": run_credits();
       "stamps":                     run_stamps();
       "credit_updates":             run_credit_updates();
-      "init":                       run_init();
+      "init", "init_session_wake":  run_init();
       "session_end":                run_session_end();
       "session_end_tail":           run_session_end_tail();
       "rate_p_nine_slot":           run_rate();
