@@ -528,9 +528,11 @@ The rules are enforced at four places, as listed below.
    * - Transmitter
      - P, NP and CPL queues are each in order. Every NP and CPL entry is
        stamped with the number of P messages queued before it and leaves only
-       after those have left, unless relaxed. A P message leaves whenever it
-       has credit, whatever waits in the NP queue, and a CPL never waits for
-       an NP
+       after those have left, unless relaxed. Stamps are counts modulo 2^16,
+       and an entry that reaches the head of its queue while fewer than 2^15
+       P messages have started since it was queued is judged correctly. A P
+       message leaves whenever it has credit, whatever waits in the NP queue,
+       and a CPL never waits for an NP
    * - Receiver
      - P and NP receive queues are each in order. Every NP and CPL message is
        stamped with the number of complete posted transactions that arrived
@@ -791,7 +793,10 @@ this end is reset, and when the peer restarts (section 8.1). At a session end:
   session end are never sent, in this session or the next. They are answered
   with ``SLVERR`` with the rest of the burst (read data 0), and their W beats
   are taken and discarded. A request that was waiting to be sent at the
-  session end counts as not sent;
+  session end counts as not sent. A burst none of whose transactions had
+  taken a tag at the session end is not cut: it is carried if the session is
+  up when it reaches the head of the requester, and answered locally
+  otherwise (section 8.3);
 - non-posted requests and completions in the transmit queues are dropped;
 - posted writes in the transmit P queue are kept and sent in the next session,
   except the remaining chunks of a posted transaction whose first chunk has
@@ -801,7 +806,10 @@ this end is reset, and when the peer restarts (section 8.1). At a session end:
 - non-posted messages in the receive NP queue are dropped, except the rest of
   a write that the completer has already started to issue;
 - transactions already issued at the manager port are marked stale, their
-  responses are taken from the fabric, as AMBA AXI4 requires, and discarded;
+  responses are taken from the fabric, as AMBA AXI4 requires, and discarded.
+  So are the non-posted requests that the receiver had already handed to the
+  completer, or was offering to it, at the session end: they are still issued,
+  because the completer may have started them, and marked stale;
 - the peer's credits are cleared until its next init.
 
 The P messages sent in the ended session whose header credits had not come
@@ -1165,7 +1173,10 @@ Buffers over 4,096 bits sit in the RAM wrappers and map to the ASAP7 macros.
 Each unit runs on its own gated clock. ``pyl_tl`` enables a unit while its
 ``busy_o`` is high or while a wake term is high: the port valids and the
 upstream unit valids that reach it, a session end, and for the receiver a
-change of ``link_up_i`` or ``CTRL.ENABLE``. The registers are enabled by an
+change of ``link_up_i`` or ``CTRL.ENABLE``. The transmitter also stays
+enabled from the peer's init until the session starts while freed credit is
+unreported, because that credit is due in an update from the session start
+(section 6.2). The registers are enabled by an
 APB selection or any counter event. When traffic stops, each end sends at most
 one more message, the credit update for its last freeing (section 6.2), and
 then nothing. Every unit but the registers is clock-gated within 16 cycles of
