@@ -530,17 +530,13 @@ Each open issue is listed below with its reason. The list is kept equal to
      - Reason
    * - Layouts not clean
      - ``pyl_lane_rx``, ``pyl_lane_tx``, ``pyl_link_ctrl``, ``pyl_pwr_mgr``,
-       ``pyl_regs``, ``pyl_rx_tracker``, ``pyl_rx_unpacker`` and
-       ``pyl_tx_encoder`` pass ``make pnr``. ``pyl_tx_packer`` and
+       ``pyl_regs``, ``pyl_retry``, ``pyl_rx_tracker``, ``pyl_rx_unpacker``
+       and ``pyl_tx_encoder`` pass ``make pnr``. ``pyl_tx_packer`` and
        ``pyl_rx_decoder`` did not reach the end of detailed routing after two
        attempts each. Their detailed routing needs 8 to 14 GB and one to three
        hours, and the runs were stopped on a machine shared with other
        layouts. Each has positive setup and hold slack at both corners on its
        last finished stage (the README gives the figures and the attempts).
-       ``pyl_retry``'s third attempt, with wider macro
-       halos, routed every net with no DRC violation, but its hold slack at
-       the fast corner is -1.5 ps on one path after detailed routing, and the
-       config now keeps 40 ps of hold margin for it.
    * - Hold between units
      - The unit runs time their unit-to-unit ports from the unit's own clock
        arrival with minimum delays of 0 ps, so hold between two units holds

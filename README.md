@@ -10,10 +10,9 @@ clock at 333 MHz and runs at x8, x4 or x2. An APB4 port holds configuration,
 status and counters.
 
 This is release 1.0. Every feature below is built and passes its tests, and
-no data corruption or hang is known. Eight of the eleven unit layouts pass
+no data corruption or hang is known. Nine of the eleven unit layouts pass
 `make pnr`. The layouts of `pyl_tx_packer` and `pyl_rx_decoder` did not finish
-detailed routing, and `pyl_retry` routed clean but misses hold at the fast
-corner by 1.5 ps. They are listed with their best figures under Timing
+detailed routing. They are listed with their best figures under Timing
 sign-off and in the known issues.
 
 ```
@@ -142,7 +141,7 @@ The table below gives the latest result of every make target.
 | `make mutants` | yes | 56 of 60 killed, four proved equivalent |
 | `make model` | no | Both Murphi models passed when last run (3,732,136 and 2,176,789 states, Poissy-LL Model Check, section 3), and they have not changed since |
 | `make synth` | no | 169,609 cells, no failing path, no path through a unit (below) |
-| `make pnr` | no | 8 of 11 units clean, 2 not finished, 1 routed with a 1.5 ps hold miss (below) |
+| `make pnr` | no | 9 of 11 units clean, 2 not finished (below) |
 | `make gatesim` | no | PASS, two netlist instances, 300 messages each way with a width change |
 
 ## Timing sign-off
@@ -189,25 +188,27 @@ setup and hold slack at the slow (WC) and fast (BC) corners.
 | `pyl_rx_unpacker` | 21,063 | 0 | 14,599 | 522.9 | 61.8 | 746.4 | 22.6 | 0 | yes |
 | `pyl_tx_encoder` | 14,340 | 0 | 5,205 | 629.4 | 33.1 | 775.8 | 19.9 | 0 | yes |
 | `pyl_rx_tracker` | 21,783 | 16 | 21,226 | 194.7 | 56.8 | 541.3 | 21.9 | 0 | yes |
+| `pyl_retry` | 15,292 | 2 | 17,396 | 270.9 | 85.0 | 548.9 | 15.4 | 0 | yes |
 
 `pyl_lane_rx` and `pyl_lane_tx` were laid out before the 20 ps hold margin
 entered the config, and their hold slack is positive without it. The
 unpacker's core is sized by its 4,504 pins (15% utilization), because pin
-placement failed on a 40% and a 20% core.
+placement failed on a 40% and a 20% core. The retry controller routed clean
+at its fourth attempt, with 6 um macro halos, a placement density of 0.50 and
+40 ps of hold margin in timing repair. Its third attempt, with 20 ps, routed
+with no DRC violation but lost 21.5 ps of hold on one path in detailed routing
+(-1.5 ps at the fast corner).
 
 The units below are not clean. Two did not reach the end of detailed
 routing, which needs 8 to 14 GB each and one to three hours, and runs that
 could not finish in the time available were stopped to give the machine to the
 others. A stopped run was resumed from its saved global route, and the slack of
 each was timed on its last finished stage with placement parasitics.
-`pyl_retry` routed and misses hold at the fast corner by 1.5 ps on one path,
-timed on the routed design.
 
 | Unit | Cells at synthesis, macros | Core area (um2) | Last stage | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Attempts and outcome |
 |---|---|---|---|---|---|---|---|---|
 | `pyl_tx_packer` | 51,884, 0 | 18,415 | global route | 391.9 | 80.0 | 650.3 | 22.7 | Two. The first missed the flit output budget (-136 ps). The second, with the registered flit output, was stopped at the start of detailed routing. |
 | `pyl_rx_decoder` | 37,884, 0 | 18,532 | global route | 621.7 | 57.7 | 767.3 | 20.4 | Two, both stopped in detailed routing. The second, resumed once from its global route, reached 60% of the first pass with 3,936 violations at 12.5 GB and was stopped so that two smaller units could route. |
-| `pyl_retry` | 10,888, 2 | 17,396 | routed | 270.5 | 45.0 | 549.2 | -1.5 | Three. The first failed hold repair on the RAM write data under the former unit-port minimum delays. The second ran out of memory in the third pass of detailed routing, with 386 violations left. The third, with 6 um macro halos and a placement density of 0.50, routed every net with no DRC violation, but detailed routing took 21.5 ps from one hold path at the fast corner. The config now keeps a 40 ps hold margin for this unit. |
 
 `make gatesim` (outside CI) ran two instances of the synthesized netlist of
 `make synth` back to back in Icarus, with the ASAP7 cell models and the
@@ -220,7 +221,7 @@ run uses zero delays on the netlist before placement.
 
 The known issues are listed, each with its reason, in the Poissy-LL
 Verification Plan, section 6 (Known issues). In short: two of the eleven unit
-layouts did not finish detailed routing and one misses hold by 1.5 ps, hold between units rests on the
+layouts did not finish detailed routing, hold between units rests on the
 driver's clock-to-output delay, the proofs at the shipped size are bounded, the
 clock-enable margin is 1.0% of unit-cycles, the 5,000-message goodput run is a
 small sample, the mutant table is two-thirds control faults, the gate-level run
