@@ -162,6 +162,10 @@ module tb_tl_cpl;
   int    max_size;
   bit    one_at_a_time;
   bit    shape_128;
+  bit    one_beat;
+  int    b_holds;
+  bit    b_withheld;
+  int    b_withheld_peak;
   int    session_end_at;
   int    quick_ends;
   int    reset_at;
@@ -371,6 +375,10 @@ module tb_tl_cpl;
       t.size  = 6;
       t.burst = BURST_INCR;
       t.len   = 1;
+    end
+    if (one_beat) begin
+      t.len = 0;
+      if (t.burst == BURST_WRAP) t.burst = BURST_INCR;
     end
     t.cache = t.posted ? ($urandom_range(7) * 2 + 1) : ($urandom_range(7) * 2);
     t.prot  = $urandom_range(7);
@@ -792,6 +800,8 @@ module tb_tl_cpl;
         end
       end
 
+      if (b_withheld && wr_out > b_withheld_peak) b_withheld_peak = wr_out;
+
       // Write responses, in order because every AWID is 0
       if (b_valid && b_ready) begin
         t = b_list.pop_front();
@@ -805,7 +815,7 @@ module tb_tl_cpl;
       end
       if (!b_valid || b_ready) begin
         b_valid <= 1'b0;
-        if (b_list.size() > 0 && (b_valid && b_ready ? b_list.size() > 0 : 1)) begin
+        if (b_list.size() > 0 && !b_withheld) begin
           if (longint'(cycle) >= b_due[0]) begin
             b_list[0].bresp = page_resp(b_list[0].addr);
             b_valid <= 1'b1;
@@ -1187,6 +1197,9 @@ module tb_tl_cpl;
     max_size = 6;
     one_at_a_time = 0;
     shape_128 = 0;
+    one_beat = 0;
+    b_holds = 0;
+    b_withheld = 0;
     w_beats = 0;
     r_beats = 0;
     session_end_at = 0;
@@ -1278,6 +1291,18 @@ module tb_tl_cpl;
         session_end_at = 150;
         quick_ends     = 4;
       end
+      "b_stall": begin
+        one_beat     = 1;
+        pct_read     = 0;
+        pct_posted   = 80;
+        pct_relaxed  = 100;
+        pct_gap      = 0;
+        pct_aw_ready = 100;
+        pct_w_ready  = 100;
+        b_lat_max    = 4;
+        b_holds      = 3;
+        n_txn        = 800;
+      end
       "reset_midtraffic": begin
         n_txn    = 900;
         reset_at = 300;
@@ -1332,6 +1357,25 @@ module tb_tl_cpl;
       end_session();
       wait (generated >= session_end_at + 100);
       end_session();
+    end
+    // BVALID is held back until 64 writes wait for their B, and for at least
+    // 300 cycles, so that the completer runs with its write window full
+    for (int k = 0; k < b_holds; k++) begin
+      longint hold_start;
+      wait (generated >= 100 + 200 * k);
+      @(posedge clk);
+      b_withheld      = 1;
+      b_withheld_peak = 0;
+      hold_start      = cycle;
+      while (cycle - hold_start < 300 || wr_out < MAX_OUT && cycle - hold_start < 4000) begin
+        @(posedge clk);
+      end
+      b_withheld = 0;
+      $display("%s: B held for %0d cycles with up to %0d writes outstanding", test_name,
+               cycle - hold_start, b_withheld_peak);
+      if (b_withheld_peak != MAX_OUT) begin
+        fail($sformatf("%0d writes outstanding while B was held, want %0d", b_withheld_peak, MAX_OUT));
+      end
     end
     if (reset_at > 0) begin
       wait (generated >= reset_at);

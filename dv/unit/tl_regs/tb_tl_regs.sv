@@ -120,6 +120,146 @@ module tb_tl_regs;
   endtask
 
   // ===========================================================================
+  // Interrupt model
+  // ===========================================================================
+  localparam int unsigned IRQS = 6;
+  localparam int unsigned IRQ_PROTO_ERR = 4;
+
+  logic [IRQS-1:0] irq_model;
+  logic [IRQS-1:0] irq_enabled;
+
+  // Event of a source, PROTO_ERR having three
+  function automatic tl_events_t source_event(input int source, input int variant);
+    tl_events_t value;
+    value = '0;
+    case (source)
+      0: value.session_start = 1'b1;
+      1: value.session_end = 1'b1;
+      2: value.timeout = 1'b1;
+      3: value.p_failed = 1'b1;
+      4: begin
+        if (variant == 0) value.malformed = 1'b1;
+        else if (variant == 1) value.overdraw = 1'b1;
+        else value.unexpected = 1'b1;
+      end
+      default: begin
+        value.p_lost       = 1'b1;
+        value.p_lost_count = 1;
+      end
+    endcase
+    return value;
+  endfunction
+
+  function automatic logic [IRQS-1:0] source_bits(input tl_events_t value);
+    logic [IRQS-1:0] bits;
+    bits    = '0;
+    bits[0] = value.session_start;
+    bits[1] = value.session_end;
+    bits[2] = value.timeout;
+    bits[3] = value.p_failed;
+    bits[4] = value.malformed | value.overdraw | value.unexpected;
+    bits[5] = value.p_lost;
+    return bits;
+  endfunction
+
+  task automatic check_irq();
+    expect_read(A_IRQ_STATUS, 32'(irq_model));
+    if (irq !== |(irq_model & irq_enabled)) begin
+      fail($sformatf("irq %0b with IRQ_STATUS %02h and IRQ_ENABLE %02h", irq, irq_model,
+                     irq_enabled));
+    end
+  endtask
+
+  task automatic raise(input tl_events_t value);
+    pulse(value);
+    irq_model |= source_bits(value);
+  endtask
+
+  // The event is driven in the access phase of the clearing write
+  task automatic clear_during(input logic [31:0] mask, input logic [3:0] strobe,
+                              input tl_events_t value);
+    logic [IRQS-1:0] cleared;
+    fork
+      expect_write(A_IRQ_STATUS, mask, strobe, 1'b0);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        events = value;
+        @(negedge clk);
+        events = '0;
+      end
+    join
+    cleared = '0;
+    if (strobe[0]) cleared = mask[IRQS-1:0];
+    irq_model = (irq_model & ~cleared) | source_bits(value);
+  endtask
+
+  task automatic irq_set_wins_test();
+    int variants;
+    irq_model   = '0;
+    irq_enabled = '1;
+    expect_write(A_IRQ_ENABLE, 32'(irq_enabled), 4'hf, 1'b0);
+
+    // Clear of a set bit against its own event
+    for (int source = 0; source < IRQS; source++) begin
+      variants = (source == IRQ_PROTO_ERR) ? 3 : 1;
+      for (int variant = 0; variant < variants; variant++) begin
+        raise(source_event(source, variant));
+        check_irq();
+        clear_during(32'(1) << source, 4'hf, source_event(source, variant));
+        check_irq();
+        clear_during(32'(1) << source, 4'hf, '0);
+        check_irq();
+      end
+    end
+
+    // Clear of a clear bit against its own event
+    for (int source = 0; source < IRQS; source++) begin
+      clear_during(32'(1) << source, 4'hf, source_event(source, 0));
+      check_irq();
+      clear_during(32'(1) << source, 4'hf, '0);
+      check_irq();
+    end
+
+    // Clear of every bit against one event, and against two
+    for (int source = 0; source < IRQS; source++) begin
+      for (int other = 0; other < IRQS; other++) raise(source_event(other, 0));
+      check_irq();
+      clear_during(32'h3f, 4'hf, source_event(source, 0));
+      check_irq();
+      clear_during(32'h3f, 4'hf,
+                   source_event(source, 0) | source_event((source + 3) % IRQS, 0));
+      check_irq();
+      clear_during(32'h3f, 4'hf, '0);
+      check_irq();
+    end
+
+    // Event of one source while another is cleared
+    raise(source_event(1, 0));
+    raise(source_event(4, 1));
+    clear_during(32'h02, 4'hf, source_event(2, 0));
+    check_irq();
+    clear_during(32'h14, 4'hf, source_event(5, 0));
+    check_irq();
+
+    // A write without byte 0 clears nothing
+    clear_during(32'h3f, 4'b1110, source_event(0, 0));
+    check_irq();
+
+    // Only disabled sources pending
+    irq_enabled = 6'h09;
+    expect_write(A_IRQ_ENABLE, 32'(irq_enabled), 4'hf, 1'b0);
+    clear_during(32'h3f, 4'hf, source_event(2, 0));
+    check_irq();
+    clear_during(32'h3f, 4'hf, source_event(3, 0));
+    check_irq();
+    clear_during(32'h08, 4'hf, source_event(3, 0));
+    check_irq();
+    clear_during(32'h3f, 4'hf, '0);
+    check_irq();
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
   initial begin
@@ -139,6 +279,14 @@ module tb_tl_regs;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     if (pready || irq) fail("pready or irq high in reset");
+
+    if (test_name == "irq_set_wins") begin
+      @(negedge clk);
+      rst_n = 1'b1;
+      irq_set_wins_test();
+      if (errors == 0) $display("PASS %s", test_name);
+      $finish;
+    end
 
     // Setup phase in the first cycle after reset, no wait state
     @(negedge clk);
