@@ -81,6 +81,7 @@ module pyl_tb_tl_mem
   // ===========================================================================
   // State
   // ===========================================================================
+  bit              seeded;
   access_t         writes[$];
   logic [576:0]    w_early[$];
   access_t         reads[$];
@@ -265,6 +266,10 @@ module pyl_tb_tl_mem
     int          pick;
     int          choices[$];
     int unsigned open_w;
+    if (!seeded) begin
+      seed_process(16 + SIDE);
+      seeded = 1'b1;
+    end
     if (!rst_ni) begin
       awready_o <= 1'b0;
       wready_o  <= 1'b0;

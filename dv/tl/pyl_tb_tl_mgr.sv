@@ -74,6 +74,7 @@ module pyl_tb_tl_mgr
   int unsigned w_beat;
   int          ar_cur;
   int unsigned w_lead_pct;
+  bit          seeded;
 
   // Handshake cycles seen by the latency test
   longint      last_ar_hs;
@@ -145,6 +146,10 @@ module pyl_tb_tl_mgr
   always @(posedge clk_i or negedge rst_ni) begin
     int          idx;
     int unsigned id;
+    if (!seeded) begin
+      seed_process(SIDE);
+      seeded = 1'b1;
+    end
     if (!rst_ni) begin
       awvalid_o <= 1'b0;
       wvalid_o  <= 1'b0;

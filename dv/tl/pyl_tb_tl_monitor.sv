@@ -72,6 +72,8 @@ module pyl_tb_tl_monitor
   longint      recv_changed;
   longint      link_fell;
   logic        link_q;
+  longint      reset_seen;
+  int unsigned p_unconfirmed;
 
   // Credits of the peer's receive queues, and this end's own updates
   int unsigned cap[KINDS];
@@ -91,6 +93,7 @@ module pyl_tb_tl_monitor
   bit          trace;
 
   function automatic void reset_session(bit hard);
+    if (have_cap) p_unconfirmed = (consumed[K_P_HDR] + MOD - freed[K_P_HDR]) % MOD;
     sent     = hard ? 1'b0 : sent;
     have_cap = 1'b0;
     for (int i = 0; i < 64; i++) begin
@@ -100,6 +103,7 @@ module pyl_tb_tl_monitor
     tx_wr[0].open = 1'b0;
     tx_wr[1].open = 1'b0;
     grace_until   = now() + GRACE;
+    session_cut(SIDE);
     if (trace) $display("TRACE %0d side %0d session end seen, link_up_i %0d", now(), SIDE, link_up_i);
   endfunction
 
@@ -113,6 +117,9 @@ module pyl_tb_tl_monitor
     recv    = 1'b0;
     link_q  = 1'b0;
     grace_until = 0;
+    reset_seen    = 0;
+    p_unconfirmed = 0;
+    have_cap      = 1'b0;
     reset_session(1'b1);
   end
 
@@ -212,6 +219,15 @@ module pyl_tb_tl_monitor
     if (last) tx_wr[cls].open = 1'b0;
   endfunction
 
+  function automatic int unsigned full_cap(int unsigned k);
+    case (k)
+      K_P_HDR: return RX_P_HDR;
+      K_P_DAT: return RX_P_DATA;
+      K_N_HDR: return RX_NP_HDR;
+      default: return RX_NP_DATA;
+    endcase
+  endfunction
+
   function automatic void take_credit(int unsigned hk, int unsigned dk, int unsigned data_slots, bit checked);
     int unsigned used;
     if (!have_cap) return;
@@ -219,7 +235,7 @@ module pyl_tb_tl_monitor
     consumed[dk] = (consumed[dk] + data_slots) % MOD;
     for (int unsigned k = hk; k <= dk; k++) begin
       used = (consumed[k] + MOD - freed[k]) % MOD;
-      if (used > cap[k] && checked)
+      if (used < MOD / 2 && used > cap[k] && checked)
         tl_error($sformatf("%s: credit overdrawn, kind %0d uses %0d of %0d", who(), k, used, cap[k]));
     end
   endfunction
@@ -349,6 +365,11 @@ module pyl_tb_tl_monitor
 
     rx_type_msgs[SIDE][mtype]++;
     rx_end_at[SIDE][mtype] = now();
+
+    // The receiver drops malformed messages, so they change nothing here
+    if ((mtype inside {MSG_NP_RD, MSG_CPL_WR, MSG_INIT, MSG_CREDIT}) && h[3:0] != 0) return;
+    if ((mtype inside {MSG_P_WR, MSG_NP_WR, MSG_NP_RD}) && (h[54:52] > 6 || h[56:55] == 3)) return;
+    if ((mtype inside {MSG_P_WR, MSG_P_DATA, MSG_NP_WR, MSG_NP_DATA, MSG_CPL_RD}) && h[3:0] == 0) return;
     case (mtype)
       MSG_INIT: begin
 
@@ -376,8 +397,12 @@ module pyl_tb_tl_monitor
           for (int k = 0; k < KINDS; k++) begin
             if ((counts[k] + MOD - freed[k]) % MOD >= MOD / 2)
               tl_error($sformatf("side %0d rx: credit count %0d of kind %0d below the previous %0d", SIDE, counts[k], k, freed[k]));
-            if ((consumed[k] + MOD - counts[k]) % MOD >= MOD / 2)
-              tl_error($sformatf("side %0d rx: peer freed %0d credits of kind %0d, only %0d consumed", SIDE, counts[k], k, consumed[k]));
+            // Work of the ended session that still held room at the init frees it
+            // now, so the counts may pass the consumption by what the init withheld
+            if ((consumed[k] + MOD - counts[k]) % MOD >= MOD / 2 &&
+                (counts[k] + MOD - consumed[k]) % MOD > full_cap(k) - cap[k])
+              tl_error($sformatf("side %0d rx: peer freed %0d credits of kind %0d, only %0d consumed and %0d withheld at its init",
+                                 SIDE, counts[k], k, consumed[k], full_cap(k) - cap[k]));
           end
         end
         for (int k = 0; k < KINDS; k++) freed[k] = counts[k];
@@ -429,6 +454,7 @@ module pyl_tb_tl_monitor
       recv    = 1'b0;
       tx_hold = 1'b0;
       reset_session(1'b1);
+      reset_seen = now();
     end else begin
 
       // Link falls or the layer is disabled: the attempt ends and both init
@@ -440,6 +466,8 @@ module pyl_tb_tl_monitor
       end
       if (!link_q && link_up_i && ctrl_enable[SIDE]) recv = 1'b0;
       link_q <= link_up_i && ctrl_enable[SIDE];
+
+      settle_cuts(SIDE);
 
       // Transmit beats
       if (tx_hold && (!tx_tvalid_i || tx_prev != {tx_tdata_i, tx_tkeep_i, tx_tuser_i, tx_tlast_i}))
@@ -457,6 +485,11 @@ module pyl_tb_tl_monitor
             tx_need = tx_tdata_i[128*s+:4] + 1;
             tx_have = 0;
             tx_start_at[SIDE][tx_tdata_i[128*s+4+:4]] = now();
+            if (now() - reset_seen < QUIET_CYCLES - 1)
+              tl_error($sformatf("%s: message type %0h sent %0d cycles after reset, within the quiet time of %0d", who(),
+                                 tx_tdata_i[128*s+4+:4], now() - reset_seen, QUIET_CYCLES));
+            if (tx_tdata_i[128*s+4+:4] inside {MSG_NP_RD, MSG_NP_WR}) note_np_tx(SIDE, tx_tdata_i[128*s+:128]);
+            if (tx_tdata_i[128*s+4+:4] == MSG_P_WR) note_p_tx(SIDE, tx_tdata_i[128*s+:128]);
           end else if (tx_tuser_i[s]) begin
             tl_error($sformatf("%s: TUSER mark on slot %0d inside a message", who(), s));
           end

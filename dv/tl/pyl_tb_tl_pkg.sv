@@ -86,6 +86,9 @@ package pyl_tb_tl_pkg;
     int unsigned     ccount;
     logic [1:0]      got_resp;
     logic [1:0]      far_worst;
+    bit              tracked;
+    int unsigned     parts_sent;
+    longint          cut_at;
   } txn_t;
 
   // ===========================================================================
@@ -101,6 +104,7 @@ package pyl_tb_tl_pkg;
   logic [63:0]     wstrb_store[$];
   longint unsigned chg_key[$];
   logic [7:0]      chg_old[$];
+  int unsigned     chg_beat[$];
   logic [511:0]    rdata_got[longint];
   logic [1:0]      rresp_got[longint];
 
@@ -118,6 +122,17 @@ package pyl_tb_tl_pkg;
   int              issue_pending[SIDES][$];
   int              posted_open[SIDES][$];
   int              open_txns[SIDES][$];
+
+  // Non-posted transactions whose request messages are followed at tx_axis,
+  // and those cut by a session end with parts unsent
+  int              np_track[SIDES][$];
+  int              cut_done[SIDES][$];
+  int              p_track[SIDES][$];
+  longint          cut_seen_at[SIDES];
+  longint          settle_at[SIDES];
+  int unsigned     kept_parts[SIDES];
+  int unsigned     cut_bursts[SIDES];
+  int unsigned     cut_parts[SIDES];
 
   // Non-posted writes outstanding per side and ID
   int unsigned     np_wr_open[SIDES][int unsigned];
@@ -197,6 +212,14 @@ package pyl_tb_tl_pkg;
     return cycle_now;
   endfunction
 
+  // Every random process of the bench draws from its own generator, seeded
+  // from the run's seed, so that the seed changes the stimulus everywhere
+  function automatic void seed_process(int unsigned salt);
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed * 32'h9E37_79B1 + salt);
+  endfunction
+
   function automatic void defaults();
     for (int s = 0; s < SIDES; s++) begin
       mode_now[s]           = MODE_UP;
@@ -223,6 +246,10 @@ package pyl_tb_tl_pkg;
       stream_repack[s]         = 1'b0;
       stream_cut_type[s]       = -1;
       stream_between_aborts[s] = 0;
+    end
+    for (int s = 0; s < SIDES; s++) begin
+      cut_seen_at[s] = -1;
+      settle_at[s]   = -1;
     end
     gen_ids         = 8;
     if (!$value$plusargs("max_len=%d", gen_max_len)) gen_max_len = 255;
@@ -412,6 +439,9 @@ package pyl_tb_tl_pkg;
     t.t_far_done    = -1;
     t.t_first_resp  = -1;
     t.far_worst     = RESP_OKAY;
+    t.tracked       = 1'b0;
+    t.parts_sent    = 0;
+    t.cut_at        = -1;
     txns[idx]       = t;
     txn_count++;
     return idx;
@@ -466,6 +496,7 @@ package pyl_tb_tl_pkg;
           key = mem_key(target, base + l);
           chg_key.push_back(key);
           chg_old.push_back(exp_byte(target, base + l));
+          chg_beat.push_back(n);
           exp_mem[key] = data[8*l+:8];
           if (!page_poison.exists(key >> 12)) begin
             alt_mem.delete(key);
@@ -603,7 +634,190 @@ package pyl_tb_tl_pkg;
     end else begin
       issue_pending[s].push_back(idx);
       if (txns[idx].write && (txns[idx].posted || txns[idx].posted_either)) posted_open[s].push_back(idx);
+      if (is_np(idx)) track(idx);
+      if (txns[idx].write && txns[idx].posted && !txns[idx].posted_either) p_track[s].push_back(idx);
     end
+  endfunction
+
+  // ===========================================================================
+  // Request messages of non-posted transactions at tx_axis
+  // ===========================================================================
+  // A request taken within a few cycles of a session end may be carried in
+  // the ending session and cut with it
+  localparam int unsigned CUT_LATE  = 2;
+  localparam int unsigned CUT_GRACE = 16;
+
+  function automatic void track(int idx);
+    int unsigned s = txns[idx].side;
+    txns[idx].tracked = 1'b1;
+    if (cut_seen_at[s] >= 0 && now() <= cut_seen_at[s] + CUT_LATE) txns[idx].cut_at = cut_seen_at[s];
+    np_track[s].push_back(idx);
+  endfunction
+
+  function automatic void untrack(int idx);
+    int unsigned s = txns[idx].side;
+    txns[idx].tracked = 1'b0;
+    foreach (np_track[s][i]) begin
+      if (np_track[s][i] == idx) begin
+        np_track[s].delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  function automatic int unsigned part_of_beat(int idx, int unsigned n);
+    return txns[idx].parts > 1 ? n / TXN_BEATS : 0;
+  endfunction
+
+  function automatic bit part_matches(int idx, int unsigned k, bit write, logic [127:0] h);
+    longint unsigned part_addr;
+    int unsigned     part_len;
+    if (txns[idx].write != write || k >= txns[idx].parts) return 1'b0;
+    part_fields(idx, k, part_addr, part_len);
+    return txns[idx].id == h[31:16] && part_addr == h[127:64] && part_len == h[51:48] &&
+           txns[idx].size == h[54:52] && txns[idx].burst == h[56:55];
+  endfunction
+
+  // Expected memory of the beats of a write that were never sent
+  function automatic void revert_unsent(int idx);
+    int unsigned     first = txns[idx].parts_sent * TXN_BEATS;
+    longint unsigned key;
+    if (!txns[idx].write) return;
+    for (int c = int'(txns[idx].ccount) - 1; c >= 0; c--) begin
+      if (chg_beat[txns[idx].cbase + c] < first) continue;
+      key          = chg_key[txns[idx].cbase + c];
+      exp_mem[key] = chg_old[txns[idx].cbase + c];
+      alt_mem.delete(key);
+      wild_mem.delete(key);
+    end
+  endfunction
+
+  // Posted beats not yet sent are kept for the next session and must arrive.
+  // Beats of parts already sent may have been lost on the way.
+  function automatic void keep_unsent(int idx, int unsigned first);
+    longint unsigned key;
+    for (int c = int'(txns[idx].ccount) - 1; c >= 0; c--) begin
+      key = chg_key[txns[idx].cbase + c];
+      if (chg_beat[txns[idx].cbase + c] >= first) begin
+        alt_mem.delete(key);
+        wild_mem.delete(key);
+      end else begin
+        if (alt_mem.exists(key) && alt_mem[key] !== chg_old[txns[idx].cbase + c]) wild_mem[key] = 1'b1;
+        else alt_mem[key] = chg_old[txns[idx].cbase + c];
+      end
+    end
+  endfunction
+
+  function automatic void drop_p_track(int idx);
+    int unsigned s = txns[idx].side;
+    foreach (p_track[s][i]) begin
+      if (p_track[s][i] == idx) begin
+        p_track[s].delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  // The parts sent by the end of the grace cycles are final
+  function automatic void settle_cuts(int unsigned side);
+    int idx;
+    int keep[$];
+    if (settle_at[side] < 0 || now() <= settle_at[side]) return;
+    settle_at[side] = -1;
+
+    foreach (np_track[side][i]) begin
+      idx = np_track[side][i];
+      if (txns[idx].cut_at < 0) begin
+        keep.push_back(idx);
+        continue;
+      end
+      if (txns[idx].parts_sent < txns[idx].parts) begin
+        cut_done[side].push_back(idx);
+        cut_parts[side] += txns[idx].parts - txns[idx].parts_sent;
+        if (txns[idx].parts > 1) cut_bursts[side]++;
+        revert_unsent(idx);
+        if ($test$plusargs("trace"))
+          $display("TRACE %0d side %0d cut %s after %0d of %0d parts", now(), side, txn_text(idx),
+                   txns[idx].parts_sent, txns[idx].parts);
+      end
+    end
+    np_track[side] = keep;
+
+    keep.delete();
+    foreach (p_track[side][i]) begin
+      idx = p_track[side][i];
+      if (txns[idx].abandoned || txns[idx].parts_done == txns[idx].parts) continue;
+      keep_unsent(idx, txns[idx].parts_sent * TXN_BEATS);
+      if (txns[idx].parts_sent == txns[idx].parts) continue;
+      kept_parts[side] += txns[idx].parts - txns[idx].parts_sent;
+      keep.push_back(idx);
+    end
+    p_track[side] = keep;
+  endfunction
+
+  // Called by the monitor when it sees a session end of this side
+  function automatic void session_cut(int unsigned side);
+    cut_seen_at[side] = now();
+    settle_at[side]   = now() + CUT_GRACE;
+    foreach (np_track[side][i]) begin
+      if (txns[np_track[side][i]].cut_at < 0) txns[np_track[side][i]].cut_at = now();
+    end
+  endfunction
+
+  // Called by the monitor at the header slot of P_WR
+  function automatic void note_p_tx(int unsigned side, logic [127:0] h);
+    int idx;
+    foreach (p_track[side][i]) begin
+      idx = p_track[side][i];
+      if (!part_matches(idx, txns[idx].parts_sent, 1'b1, h)) continue;
+      txns[idx].parts_sent++;
+      return;
+    end
+  endfunction
+
+  // Called by the monitor at the header slot of NP_RD and NP_WR
+  function automatic void note_np_tx(int unsigned side, logic [127:0] h);
+    bit write = (h[7:4] == MSG_NP_WR);
+    int idx;
+    settle_cuts(side);
+    foreach (np_track[side][i]) begin
+      idx = np_track[side][i];
+      if (!part_matches(idx, txns[idx].parts_sent, write, h)) continue;
+      txns[idx].parts_sent++;
+      if (txns[idx].parts_sent == txns[idx].parts) np_track[side].delete(i);
+      return;
+    end
+    foreach (cut_done[side][i]) begin
+      idx = cut_done[side][i];
+      for (int unsigned k = txns[idx].parts_sent; k < txns[idx].parts; k++) begin
+        if (part_matches(idx, k, write, h)) begin
+          tl_error($sformatf("part %0d of %0d sent at side %0d tx_axis after the session end at cycle %0d that cut it after %0d parts, %s",
+                             k, txns[idx].parts, side, txns[idx].cut_at, txns[idx].parts_sent, txn_text(idx)));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // Responses of parts not sent, checked at B and R
+  function automatic void check_unsent_b(int idx, logic [1:0] resp);
+    if (!txns[idx].tracked || txns[idx].parts_sent >= txns[idx].parts) return;
+    if (resp == RESP_OKAY || (resp == RESP_DECERR && region_resp(region_of(txns[idx].addr)) != RESP_DECERR))
+      tl_error($sformatf("BRESP %0d with %0d of %0d parts sent, expected SLVERR, %s", resp, txns[idx].parts_sent,
+                         txns[idx].parts, txn_text(idx)));
+    if (txns[idx].cut_at < 0) untrack(idx);
+  endfunction
+
+  function automatic void check_unsent_r(int idx, int unsigned n, logic [511:0] data, logic [1:0] resp, bit last);
+    if (!txns[idx].tracked) return;
+    if (part_of_beat(idx, n) >= txns[idx].parts_sent) begin
+      if (resp == RESP_OKAY)
+        tl_error($sformatf("RRESP OKAY on beat %0d of part %0d, which was never sent, %s", n, part_of_beat(idx, n), txn_text(idx)));
+      else if (txns[idx].cut_at >= 0 && (resp != RESP_SLVERR || data != '0))
+        tl_error($sformatf("beat %0d of part %0d unsent at a session end returned RRESP %0d, data %s, expected SLVERR and 0, %s",
+                           n, part_of_beat(idx, n), resp, data == '0 ? "0" : "not 0", txn_text(idx)));
+    end
+    if ((last || n >= txns[idx].len) && txns[idx].parts_sent < txns[idx].parts && txns[idx].cut_at < 0) untrack(idx);
   endfunction
 
   // ===========================================================================
@@ -670,6 +884,7 @@ package pyl_tb_tl_pkg;
       if (!write && txns[idx].id != id) continue;
       for (int unsigned k = txns[idx].parts_issued; k < txns[idx].parts; k++) begin
         if (k != txns[idx].parts_issued && txns[idx].mode == MODE_UP) break;
+        if (txns[idx].tracked && k >= txns[idx].parts_sent) break;
         part_fields(idx, k, part_addr, part_len);
         if (part_addr != addr || part_len != len || txns[idx].size != size ||
             txns[idx].burst != burst || txns[idx].cache != cache || txns[idx].prot != prot ||
@@ -725,6 +940,7 @@ package pyl_tb_tl_pkg;
       exp_p_failed[1 - s]++;
     if (txns[idx].parts_done == txns[idx].parts) begin
       txns[idx].t_far_done = now();
+      if (txns[idx].write && txns[idx].posted && !txns[idx].posted_either) drop_p_track(idx);
       foreach (posted_open[s][i]) begin
         if (posted_open[s][i] == idx) begin
           posted_open[s].delete(i);
@@ -780,6 +996,7 @@ package pyl_tb_tl_pkg;
       end
     end
     if (resp == RESP_OKAY && !txns[idx].posted) check_cpl_return(idx);
+    check_unsent_b(idx, resp);
     retire(idx);
   endfunction
 
@@ -829,6 +1046,7 @@ package pyl_tb_tl_pkg;
       tl_error($sformatf("RDATA of a session-end SLVERR beat %0d not zero, %s", n, txn_text(idx)));
     end
 
+    check_unsent_r(idx, n, data, resp, last);
     txns[idx].beats_got++;
     if (last || txns[idx].beats_got > txns[idx].len) begin
       txns[idx].got_resp  = resp;
@@ -878,6 +1096,8 @@ package pyl_tb_tl_pkg;
         end
       end
     end
+    foreach (p_track[side][i]) keep_unsent(p_track[side][i], txns[p_track[side][i]].parts * TXN_BEATS);
+    p_track[side].delete();
     foreach (open_txns[side][i]) begin
       idx = open_txns[side][i];
       if (txn_finished(idx)) release_page(idx);

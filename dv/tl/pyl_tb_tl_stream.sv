@@ -48,6 +48,8 @@ module pyl_tb_tl_stream
   bit          out_open;
   bit          out_skip;
   bit          abort_due;
+  bit          in_seeded;
+  bit          out_seeded;
 
   initial begin
     in_left    = 0;
@@ -78,6 +80,10 @@ module pyl_tb_tl_stream
     logic [127:0] slot;
     bit           sop;
     bit           eom;
+    if (!in_seeded) begin
+      seed_process(32 + DIR);
+      in_seeded = 1'b1;
+    end
     if (!src_rst_ni) begin
       s_tready_o <= 1'b0;
 
@@ -142,6 +148,10 @@ module pyl_tb_tl_stream
     logic [511:0] data;
     logic [3:0]   marks;
     bit           last;
+    if (!out_seeded) begin
+      seed_process(48 + DIR);
+      out_seeded = 1'b1;
+    end
     if (!dst_rst_ni) begin
       m_tvalid_o <= 1'b0;
 

@@ -46,9 +46,11 @@ module tb_tl;
 
   // STATUS fields and interrupt sources
   localparam int unsigned ST_SESSION_UP = 1;
+  localparam int unsigned ST_DRAINING   = 4;
   localparam int unsigned IRQ_TIMEOUT   = 2;
   localparam int unsigned IRQ_P_FAILED  = 3;
   localparam int unsigned IRQ_PROTO_ERR = 4;
+  localparam int unsigned IRQ_P_LOST    = 5;
 
   // Pages of the normal region kept for directed patterns
   localparam int unsigned RANDOM_PAGES  = 480;

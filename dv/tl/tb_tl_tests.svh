@@ -279,6 +279,29 @@
     end
   endtask
 
+  // CTRL.ENABLE cleared on one end; the peer's session ends at the init that
+  // follows the new enable
+  task automatic disable_end(int unsigned side, int unsigned cycles);
+    for (int s = 0; s < SIDES; s++) begin
+      mode_now[s] = MODE_EITHER;
+      session_uncertain(s);
+    end
+    ctrl_enable[side] = 1'b0;
+    apb_write(side, REG_CTRL, 0);
+    repeat (20) @(posedge clk);
+    mode_now[side] = MODE_DOWN;
+    repeat (cycles) @(posedge clk);
+    mode_now[side]    = MODE_EITHER;
+    ctrl_enable[side] = 1'b1;
+    apb_write(side, REG_CTRL, 1);
+    wait_session(20000);
+    repeat (4) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) begin
+      session_uncertain(s);
+      mode_now[s] = MODE_UP;
+    end
+  endtask
+
   // ===========================================================================
   // Start and end
   // ===========================================================================
@@ -1182,23 +1205,333 @@
   endtask
 
   // ===========================================================================
+  // Long non-posted bursts cut by a session end
+  // ===========================================================================
+  localparam int unsigned CUT_LINK      = 0;
+  localparam int unsigned CUT_ENABLE    = 1;
+  localparam int unsigned CUT_FAR_RESET = 2;
+
+  task automatic test_np_cut(int unsigned how, int unsigned beats);
+    int          idx;
+    int          bursts[$];
+    int unsigned size   = (beats == 256) ? 4 : 6;
+    int unsigned rounds = 4;
+    int unsigned side;
+    int unsigned cut_before;
+    int unsigned cuts   = 0;
+    longint      cut_cycle;
+    longint      limit;
+    start(2000000);
+    gen_ids = 16;
+    for (int s = 0; s < SIDES; s++) begin
+      mem_lat_min[s]  = 4;
+      mem_lat_max[s]  = 80;
+      stream_delay[s] = 33;
+    end
+
+    for (int round = 0; round < rounds; round++) begin
+      bursts.delete();
+      cut_before = cut_bursts[SIDE_A] + cut_bursts[SIDE_B];
+
+      // Long reads and non-bufferable writes from both ends, with short ones between
+      for (int k = 0; k < 8; k++) begin
+        for (int s = 0; s < SIDES; s++) begin
+          idx = make(s, k[0], REGION_MEM, BURST_INCR, size, beats - 1, k[1] ? 2 : 0, 0, k % 4, 0);
+          if (idx >= 0) begin
+            submit(idx);
+            bursts.push_back(idx);
+          end
+          idx = make(s, $urandom_range(1), REGION_MEM, -1, -1, $urandom_range(15), -1, 0, 4 + $urandom_range(3));
+          if (idx >= 0) submit(idx);
+        end
+      end
+
+      // The cut falls anywhere from the first parts to the last
+      repeat ($urandom_range(1500, 20)) @(posedge clk);
+      cut_cycle = now();
+      side      = round % 2;
+      case (how)
+        CUT_LINK:   drop_link(100 + $urandom_range(300));
+        CUT_ENABLE: disable_end(side, 100 + $urandom_range(600));
+        default:    reset_end(side, 10 + $urandom_range(20));
+      endcase
+
+      // Exactly one answer per burst, with every R beat
+      limit = now() + 100000;
+      foreach (bursts[i]) begin
+        if (txns[bursts[i]].abandoned) continue;
+        while (!txns[bursts[i]].responded && now() < limit) @(posedge clk);
+        if (!txns[bursts[i]].responded) begin
+          tl_error($sformatf("no answer within 100000 cycles of the cut at %0d, %s", cut_cycle, txn_text(bursts[i])));
+          continue;
+        end
+        if (!txns[bursts[i]].write && txns[bursts[i]].beats_got != txns[bursts[i]].len + 1)
+          tl_error($sformatf("read cut at cycle %0d returned %0d beats, %s", cut_cycle, txns[bursts[i]].beats_got,
+                             txn_text(bursts[i])));
+      end
+      $display("MEASURE np_cut_round_%0d cut at %0d, %0d bursts cut with parts unsent", round, cut_cycle,
+               cut_bursts[SIDE_A] + cut_bursts[SIDE_B] - cut_before);
+      cuts += cut_bursts[SIDE_A] + cut_bursts[SIDE_B] - cut_before;
+
+      // The new session answers normally
+      gen_max_len = 15;
+      traffic(120, 16, 1, 1, 0, 50);
+      wait_quiet(200000);
+      gen_max_len = 255;
+    end
+
+    $display("MEASURE np_cut_parts_never_sent %0d and %0d", cut_parts[SIDE_A], cut_parts[SIDE_B]);
+    if (cuts == 0) tl_error("no burst was cut with parts unsent, so the run checks nothing of the rule");
+    finish_test(1'b0);
+  endtask
+
+  // ===========================================================================
+  // T1 family: reads and non-posted writes of many IDs at slow targets, and a
+  // reset of one end; the far end's stale transactions outlast the quiet time
+  // ===========================================================================
+  task automatic test_t1_reset_mix(int unsigned victim);
+    int          idx;
+    int          fresh[$];
+    int unsigned other = 1 - victim;
+    int unsigned stale;
+    logic [31:0] status;
+    start(800000);
+    gen_ids = 16;
+    for (int s = 0; s < SIDES; s++) begin
+      mem_slow_lat[s] = 2000 + $urandom_range(1500);
+      stream_delay[s] = 33;
+    end
+
+    // Old session: both ends wait on the other's slow target
+    for (int k = 0; k < 24; k++) begin
+      for (int s = 0; s < SIDES; s++) begin
+        idx = make(s, k % 3 == 2, REGION_SLOW, BURST_INCR, $urandom_range(6, 2), $urandom_range(3),
+                   4'b0010, 0, k % 16, 0);
+        if (idx >= 0) submit(idx);
+      end
+    end
+    repeat (300) @(posedge clk);
+    reset_end(victim, 20);
+
+    // The stale transactions of the reset end are still at the other end's target
+    stale = 0;
+    foreach (txns[i]) begin
+      if (txns[i].side == victim && txns[i].t_far_issue >= 0 && txns[i].parts_done < txns[i].parts) stale++;
+    end
+    apb_read(other, REG_STATUS, status);
+    $display("MEASURE t1_mix_stale %0d, STATUS %08h at side %0d", stale, status, other);
+    if (stale != 0 && !status[ST_DRAINING])
+      tl_error($sformatf("side %0d: STATUS.DRAINING clear with %0d stale transactions at its manager port", other, stale));
+
+    // New session at once: the same IDs, both ends, slow and plain targets
+    for (int k = 0; k < 32; k++) begin
+      for (int s = 0; s < SIDES; s++) begin
+        idx = make(s, k % 2, k % 4 == 0 ? REGION_SLOW : REGION_MEM, BURST_INCR, $urandom_range(6), $urandom_range(7),
+                   (k % 2) ? 2 : -1, 0, k % 16, 0);
+        if (idx >= 0) begin
+          submit(idx);
+          fresh.push_back(idx);
+        end
+      end
+    end
+    wait_quiet(60000);
+    foreach (fresh[i]) begin
+      if (txns[fresh[i]].responded && txns[fresh[i]].got_resp != RESP_OKAY)
+        tl_error($sformatf("new-session request answered %0d, %s", txns[fresh[i]].got_resp, txn_text(fresh[i])));
+    end
+    repeat (4000) @(posedge clk);
+    apb_read(other, REG_STATUS, status);
+    if (status[ST_DRAINING]) tl_error($sformatf("side %0d: STATUS.DRAINING still set with nothing stale, STATUS %08h", other, status));
+    traffic(200, 16, 1, 1, 0, 50);
+    wait_quiet(60000);
+    finish_test(1'b0);
+  endtask
+
+  // ===========================================================================
+  // Malformed messages of every kind, each dropped and counted once
+  // ===========================================================================
+  function automatic logic [127:0] header(int unsigned mtype, int unsigned len);
+    logic [127:0] h = '0;
+    h[3:0] = 4'(len);
+    h[7:4] = 4'(mtype);
+    return h;
+  endfunction
+
+  // A plain one-beat request into the receiving end's memory
+  function automatic logic [127:0] request(int unsigned mtype, int unsigned len, int unsigned size, int unsigned burst);
+    logic [127:0] h = header(mtype, len);
+    h[15:8]   = 8'd50;
+    h[31:16]  = 16'h77;
+    h[40:36]  = (mtype == MSG_NP_RD) ? 5'd0 : 5'd1;
+    h[41]     = (mtype != MSG_NP_RD);
+    h[51:48]  = 4'd0;
+    h[54:52]  = 3'(size);
+    h[56:55]  = 2'(burst);
+    h[127:64] = MEM_BASE + 64'(PAGE_BYTES) * (RANDOM_PAGES + 20);
+    return h;
+  endfunction
+
+  task automatic inject_malformed(logic [127:0] slots[$], string what, inout int unsigned count);
+    foreach (slots[i]) stream_inject[SIDE_B].push_back(slots[i]);
+    count++;
+    repeat (200) @(posedge clk);
+    expect_counter(SIDE_A, CNT_MALFORMED, count, {"MALFORMED after ", what});
+  endtask
+
+  task automatic test_malformed();
+    logic [127:0] h;
+    logic [127:0] data = {4{32'h5A5A_5A5A}};
+    logic [31:0]  value;
+    int unsigned  count = 0;
+    start(300000);
+    apb_write(SIDE_A, REG_IRQ_ENABLE, 32'h1 << IRQ_PROTO_ERR);
+    traffic(100, 16, 1, 1, 0, 50);
+    wait_quiet(50000);
+    repeat (100) @(posedge clk);
+
+    // One-slot types with a second slot
+    inject_malformed('{request(MSG_NP_RD, 1, 2, BURST_INCR), data}, "NP_RD of two slots", count);
+    h = header(MSG_CPL_WR, 1);
+    h[15:8] = 8'd3;
+    h[41]   = 1'b1;
+    inject_malformed('{h, data}, "CPL_WR of two slots", count);
+    inject_malformed('{header(MSG_CREDIT, 1), data}, "CREDIT of two slots", count);
+    h = header(MSG_INIT, 1);
+    h[23:16] = 8'd1;
+    h[39:24] = 16'd1;
+    h[47:40] = 8'd1;
+    h[63:48] = 16'd1;
+    inject_malformed('{h, data}, "INIT of two slots", count);
+
+    // Data types of one slot
+    inject_malformed('{request(MSG_P_WR, 0, 2, BURST_INCR)}, "P_WR without data", count);
+    inject_malformed('{request(MSG_NP_WR, 0, 2, BURST_INCR)}, "NP_WR without data", count);
+    h = header(MSG_CPL_RD, 0);
+    h[15:8]  = 8'd4;
+    h[40:36] = 5'd1;
+    h[41]    = 1'b1;
+    inject_malformed('{h}, "CPL_RD without data", count);
+
+    // Requests with SIZE 7 or BURST 3
+    inject_malformed('{request(MSG_NP_RD, 0, 7, BURST_INCR)}, "NP_RD of SIZE 7", count);
+    inject_malformed('{request(MSG_NP_RD, 0, 2, 3)}, "NP_RD of BURST 3", count);
+    inject_malformed('{request(MSG_P_WR, 1, 7, BURST_INCR), data}, "P_WR of SIZE 7", count);
+    inject_malformed('{request(MSG_NP_WR, 1, 2, 3), data}, "NP_WR of BURST 3", count);
+
+    // Data chunks that continue no write
+    h = header(MSG_P_DATA, 1);
+    h[35:32] = 4'd1;
+    h[40:36] = 5'd1;
+    h[41]    = 1'b1;
+    inject_malformed('{h, data}, "P_DATA with no write in progress", count);
+    h = header(MSG_NP_DATA, 1);
+    h[15:8]  = 8'd9;
+    h[35:32] = 4'd1;
+    h[40:36] = 5'd1;
+    h[41]    = 1'b1;
+    inject_malformed('{h, data}, "NP_DATA with no write in progress", count);
+
+    apb_read(SIDE_A, REG_IRQ_STATUS, value);
+    if (!value[IRQ_PROTO_ERR] || !irq[SIDE_A]) tl_error($sformatf("PROTO_ERR interrupt not raised: IRQ_STATUS %08h", value));
+    expect_counter(SIDE_A, CNT_SESSION_END, 0, "SESSION_END");
+    expect_counter(SIDE_A, CNT_UNEXPECTED, 0, "UNEXPECTED");
+    expect_counter(SIDE_A, CNT_OVERDRAW, 0, "OVERDRAW");
+
+    // The session carries on
+    traffic(300, 16, 1, 1, 0, 50);
+    wait_quiet(100000);
+    final_checks();
+    expect_counter(SIDE_A, CNT_MALFORMED, count, "MALFORMED");
+    expect_counter(SIDE_B, CNT_MALFORMED, 0, "MALFORMED");
+    expect_counter(SIDE_A, CNT_SESSION_END, 0, "SESSION_END");
+    expect_counter(SIDE_B, CNT_SESSION_END, 0, "SESSION_END");
+    for (int side = 0; side < SIDES; side++) expect_counter(side, CNT_UNEXPECTED, 0, "UNEXPECTED");
+    verdict_given = 1'b1;
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+    $finish;
+  endtask
+
+  // ===========================================================================
+  // Posted writes queued at a session end are sent in the next one
+  // ===========================================================================
+  task automatic test_p_kept(int unsigned how);
+    int          idx;
+    int unsigned lost_seen;
+    logic [31:0] lost_before;
+    logic [31:0] lost_after;
+    logic [31:0] value;
+    start(800000);
+    for (int s = 0; s < SIDES; s++) stream_delay[s] = 33;
+    apb_write(SIDE_A, REG_IRQ_ENABLE, 32'h1 << IRQ_P_LOST);
+    for (int round = 0; round < 3; round++) begin
+
+      // Posted credits run out behind a stalled far memory, so later writes wait in the transmit queue
+      mem_stall[SIDE_B] = 1'b1;
+      for (int k = 0; k < 96; k++) begin
+        idx = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 6, $urandom_range(3, 1), 4'b0011, 0, k % 8, 0, k[0]);
+        if (idx >= 0) submit(idx);
+        if (k % 8 == 0) begin
+          idx = make(SIDE_A, 1'b0, REGION_MEM, BURST_INCR, 2, 0, 4'b0010, 0, 9, 0);
+          if (idx >= 0) submit(idx);
+        end
+      end
+      repeat ($urandom_range(2500, 1500)) @(posedge clk);
+      counter(SIDE_A, CNT_P_LOST, lost_before);
+      apb_write(SIDE_A, REG_IRQ_STATUS, 32'h1 << IRQ_P_LOST);
+
+      case (how)
+        CUT_LINK:   drop_link(100 + $urandom_range(300));
+        CUT_ENABLE: disable_end(SIDE_A, 100 + $urandom_range(300));
+        default:    reset_end(SIDE_B, 10 + $urandom_range(20));
+      endcase
+      lost_seen = u_mon_a.p_unconfirmed;
+      mem_stall[SIDE_B] = 1'b0;
+
+      // P_LOST adds the posted messages whose header credits had not come back
+      counter(SIDE_A, CNT_P_LOST, lost_after);
+      apb_read(SIDE_A, REG_IRQ_STATUS, value);
+      $display("MEASURE p_kept_round_%0d P_LOST added %0d, unconfirmed at the end %0d, parts kept so far %0d", round,
+               lost_after - lost_before, lost_seen, kept_parts[SIDE_A]);
+      if (lost_after - lost_before != lost_seen)
+        tl_error($sformatf("P_LOST grew by %0d at the session end, expected %0d posted messages without returned credit",
+                           lost_after - lost_before, lost_seen));
+      if (lost_seen != 0 && !value[IRQ_P_LOST]) tl_error($sformatf("P_LOST interrupt not raised: IRQ_STATUS %08h", value));
+      wait_quiet(200000);
+      traffic(100, 16, 1, 1, 0, 50);
+      wait_quiet(100000);
+    end
+    if (kept_parts[SIDE_A] == 0) tl_error("no posted write was waiting to be sent at a session end, so the run checks nothing of the rule");
+    finish_test(1'b0);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
+  // Every test task is called from one place only, because each call of a
+  // task that waits is expanded in full by the simulator's compiler
+  function automatic int unsigned cut_kind(string name);
+    for (int i = 0; i + 4 <= name.len(); i++) begin
+      if (name.substr(i, i + 3) == "link") return CUT_LINK;
+      if (name.substr(i, i + 5) == "enable") return CUT_ENABLE;
+    end
+    return CUT_FAR_RESET;
+  endfunction
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "mixed_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed_process(64);
     case (test_name)
       "burst_types":          test_burst_types();
-      "mixed_random":         test_mixed_random(4000, 33, 0);
-      "mixed_random_fast":    test_mixed_random(3000, 0, 0);
-      "mixed_drops":          test_mixed_random(3000, 33, 4);
+      "mixed_random", "mixed_random_fast", "mixed_drops":
+        test_mixed_random(test_name == "mixed_random" ? 4000 : 3000, test_name == "mixed_random_fast" ? 0 : 33,
+                          test_name == "mixed_drops" ? 4 : 0);
       "credits_exhausted":    test_credits_exhausted();
       "cbuf_full":            test_cbuf_full();
       "tags_exhausted":       test_tags_exhausted();
       "session_drop":         test_session_drop();
-      "reset_a":              test_reset_end(SIDE_A);
-      "reset_b":              test_reset_end(SIDE_B);
+      "reset_a", "reset_b":   test_reset_end(test_name == "reset_a" ? SIDE_A : SIDE_B);
       "timeout":              test_timeout();
       "late_completion":      test_late_completion();
       "unexpected_cpl":       test_unexpected_cpl();
@@ -1207,8 +1540,8 @@
       "abort":                test_abort();
       "idle":                 test_idle();
       "latency":              test_latency();
-      "throughput_write":     test_throughput(1'b0);
-      "throughput_read":      test_throughput(1'b1);
+      "throughput_write", "throughput_read":
+        test_throughput(test_name == "throughput_read");
       "producer_consumer":    test_producer_consumer();
       "apb_ctrl":             test_apb_ctrl();
       "t1_reset_tags":        test_t1_reset_tags();
@@ -1217,6 +1550,14 @@
       "t4_write_buffer_order": test_t4_write_buffer_order();
       "t5_read_256":          test_t5_read_256();
       "np_write_pair":        test_np_write_pair();
+      "np_cut_link_256", "np_cut_link_64", "np_cut_enable_256", "np_cut_enable_64", "np_cut_reset_256",
+      "np_cut_reset_64":
+        test_np_cut(cut_kind(test_name), test_name.substr(test_name.len() - 3, test_name.len() - 1) == "256" ? 256 : 64);
+      "t1_reset_mix_a", "t1_reset_mix_b":
+        test_t1_reset_mix(test_name == "t1_reset_mix_a" ? SIDE_A : SIDE_B);
+      "malformed":            test_malformed();
+      "p_kept_link", "p_kept_enable", "p_kept_reset":
+        test_p_kept(cut_kind(test_name));
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $finish;
