@@ -370,6 +370,11 @@ module pyl_tb_tl_monitor
     if ((mtype inside {MSG_NP_RD, MSG_CPL_WR, MSG_INIT, MSG_CREDIT}) && h[3:0] != 0) return;
     if ((mtype inside {MSG_P_WR, MSG_NP_WR, MSG_NP_RD}) && (h[54:52] > 6 || h[56:55] == 3)) return;
     if ((mtype inside {MSG_P_WR, MSG_P_DATA, MSG_NP_WR, MSG_NP_DATA, MSG_CPL_RD}) && h[3:0] == 0) return;
+    if (mtype inside {MSG_P_WR, MSG_P_DATA, MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD, MSG_CPL_WR, MSG_CPL_RD}) begin
+      if (!rx_req_at[SIDE].exists(now())) rx_req_at[SIDE][now()] = 0;
+      rx_req_at[SIDE][now()]++;
+      if (!(mtype inside {MSG_P_DATA, MSG_NP_DATA})) rx_first_at[SIDE][now()] = 1'b1;
+    end
     case (mtype)
       MSG_INIT: begin
 

@@ -194,6 +194,8 @@ package pyl_tb_tl_pkg;
   longint          tx_start_at[SIDES][16];
   longint          rx_end_at[SIDES][16];
   longint          tx_last_msg_at[SIDES];
+  int unsigned     rx_req_at[SIDES][longint];
+  bit              rx_first_at[SIDES][longint];
   longint unsigned tx_p_data_slots[SIDES];
   longint unsigned tx_cpl_data_slots[SIDES];
   bit              ctrl_enable[SIDES];

@@ -282,20 +282,42 @@
   // CTRL.ENABLE cleared on one end; the peer's session ends at the init that
   // follows the new enable
   task automatic disable_end(int unsigned side, int unsigned cycles);
+    logic [31:0]     counted_before;
+    logic [31:0]     counted_after;
+    longint          disabled;
+    longint          enabled;
+    longint          up;
+    longint unsigned fewest = 0;
+    longint unsigned most   = 0;
+    counter(side, CNT_NO_SESSION, counted_before);
     for (int s = 0; s < SIDES; s++) begin
       mode_now[s] = MODE_EITHER;
       session_uncertain(s);
     end
     ctrl_enable[side] = 1'b0;
     apb_write(side, REG_CTRL, 0);
+    disabled = now();
     repeat (20) @(posedge clk);
     mode_now[side] = MODE_DOWN;
     repeat (cycles) @(posedge clk);
     mode_now[side]    = MODE_EITHER;
     ctrl_enable[side] = 1'b1;
+    enabled = now();
     apb_write(side, REG_CTRL, 1);
     wait_session(20000);
+    up = now();
     repeat (4) @(posedge clk);
+
+    // Requests and completions that arrive while disabled are counted once per cycle
+    foreach (rx_req_at[side][t]) begin
+      if (t > disabled + 20 && t < enabled && rx_first_at[side].exists(t)) fewest++;
+      if (t >= disabled - 10 && t <= up) most += rx_req_at[side][t];
+    end
+    counter(side, CNT_NO_SESSION, counted_after);
+    $display("MEASURE no_session_side_%0d %0d counted, %0d to %0d expected", side, counted_after - counted_before, fewest, most);
+    if (counted_after - counted_before < fewest || counted_after - counted_before > most)
+      tl_error($sformatf("side %0d: NO_SESSION grew by %0d while disabled, expected %0d to %0d", side, counted_after - counted_before,
+                         fewest, most));
     for (int s = 0; s < SIDES; s++) begin
       session_uncertain(s);
       mode_now[s] = MODE_UP;
