@@ -75,6 +75,7 @@ module pyl_tl_req
   logic                           rd_txn_valid;
   logic                           rd_txn_ready;
   rd_txn_t                        rd_txn;
+  logic       [  TXN_SLOTS_W-1:0] rd_txn_slots;
   logic                           rd_local_valid;
   logic                           rd_local_ready;
   local_t                         rd_local;
@@ -88,6 +89,7 @@ module pyl_tl_req
   tag_info_t                      alloc_info;
   logic                           append_valid;
   tag_t                           append_tag;
+  logic                           append_sent;
   logic                           np_idle;
 
   tag_t                           lk_tag;
@@ -124,8 +126,9 @@ module pyl_tl_req
   logic                           arr_valid;
   logic                           arr_ready;
   arrive_t                        arr;
+  cbuf_addr_t                     arr_base;
+  logic                           arr_empty;
   logic                           new_valid;
-  logic                           new_cpl;
   arrive_t                        new_entry;
   logic                           new_take;
   slot_t                          lead            [BEAT_SLOTS];
@@ -196,6 +199,7 @@ module pyl_tl_req
       .txn_valid_o  (rd_txn_valid),
       .txn_ready_i  (rd_txn_ready),
       .txn_o        (rd_txn),
+      .txn_slots_o  (rd_txn_slots),
       .local_valid_o(rd_local_valid),
       .local_ready_i(rd_local_ready),
       .local_o      (rd_local),
@@ -209,9 +213,11 @@ module pyl_tl_req
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .session_up_i  (session_up_i),
+      .session_end_i (session_end_i),
       .rd_valid_i    (rd_txn_valid),
       .rd_ready_o    (rd_txn_ready),
       .rd_i          (rd_txn),
+      .rd_slots_i    (rd_txn_slots),
       .wr_offer_i    (wr_np_offer),
       .wr_offer_msg_i(wr_np_offer_msg),
       .wr_grant_o    (wr_np_grant),
@@ -230,6 +236,7 @@ module pyl_tl_req
       .alloc_info_o  (alloc_info),
       .append_valid_o(append_valid),
       .append_tag_o  (append_tag),
+      .append_sent_o (append_sent),
       .local_valid_o (np_local_valid),
       .local_ready_i (np_local_ready),
       .local_o       (np_local),
@@ -259,6 +266,7 @@ module pyl_tl_req
       .alloc_info_i    (alloc_info),
       .append_valid_i  (append_valid),
       .append_tag_i    (append_tag),
+      .append_sent_i   (append_sent),
       .np_idle_i       (np_idle),
       .lk_tag_i        (lk_tag),
       .lk_state_o      (lk_state),
@@ -292,8 +300,9 @@ module pyl_tl_req
       .arr_valid_o     (arr_valid),
       .arr_ready_i     (arr_ready),
       .arr_o           (arr),
+      .arr_base_o      (arr_base),
+      .arr_empty_o     (arr_empty),
       .new_valid_o     (new_valid),
-      .new_cpl_o       (new_cpl),
       .new_o           (new_entry),
       .new_take_i      (new_take),
       .local_wr_valid_i(np_local_valid || wr_local_valid),
@@ -361,8 +370,8 @@ module pyl_tl_req
       .arr_valid_i   (arr_valid),
       .arr_ready_o   (arr_ready),
       .arr_i         (arr),
+      .arr_empty_i   (arr_empty),
       .new_valid_i   (new_valid),
-      .new_cpl_i     (new_cpl),
       .new_i         (new_entry),
       .new_take_o    (new_take),
       .up_nbeats_i   (up_nbeats),
@@ -376,6 +385,7 @@ module pyl_tl_req
       .rs_stamp_i    (rs_stamp),
       .rs_resp_i     (rs_resp),
       .rs_base_i     (rs_base),
+      .arr_base_i    (arr_base),
       .rs_res_i      (rs_res),
       .rs_done_o     (rs_done),
       .rs_done_tag_o (rs_done_tag),

@@ -10,6 +10,11 @@ package pyl_tl_req_pkg;
   // ===========================================================================
   localparam int unsigned NP_IDS = 8;
   localparam int unsigned ARRIVE_DEPTH = 128;
+  localparam int unsigned ARR_CNT_W = $clog2(ARRIVE_DEPTH) + 1;
+  // Arrival entries are padded to the macro's 64-bit word. At their own 32
+  // bits the queue is exactly 4,096 bits and the RAM wrapper would keep it in
+  // flops, which take about ten times the area of the one macro.
+  localparam int unsigned ARRIVE_RAM_W = 64;
   localparam int unsigned RES_ENTRIES = TAGS;
   localparam int unsigned RES_W = $clog2(RES_ENTRIES);
   localparam int unsigned CBUF_BANKS = 4;
@@ -110,6 +115,24 @@ package pyl_tl_req_pkg;
     logic [5:0] step;
     step = 6'((10'(beat) << size));
     return (lane0 & ~mask) | ((lane0 + step) & mask);
+  endfunction
+
+  // Bytes of a beat's container on the data bus
+  function automatic logic [63:0] beat_window(input logic [5:0] lane, input logic [2:0] size);
+    logic [6:0] bytes;
+    logic [6:0] offset;
+    bytes = 7'd1 << size;
+    for (int b = 0; b < 64; b++) begin
+      offset = 7'(b) - 7'(lane);
+      beat_window[b] = 7'(b) >= 7'(lane) && offset < bytes;
+    end
+  endfunction
+
+  // Bus rotated left by whole bytes, byte j taking byte j - amount
+  function automatic logic [511:0] rotate_bytes(input logic [511:0] data, input logic [5:0] amount);
+    for (int b = 0; b < 64; b++) begin
+      rotate_bytes[b*8+:8] = data[8*int'(6'(6'(b)-amount))+:8];
+    end
   endfunction
 
   // Address aligned down to the beat size
