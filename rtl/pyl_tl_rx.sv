@@ -100,6 +100,7 @@ module pyl_tl_rx
 
   slot_t                        head_hdr;
   logic        [     LEN_W-1:0] head_len;
+  logic        [SLOT_CNT_W-1:0] head_count;
   logic        [   STAMP_W-1:0] head_stamp;
   logic                         init_valid;
   init_hdr_t                    init_hdr;
@@ -148,6 +149,7 @@ module pyl_tl_rx
       .np_head_room_i   (np_head_room),
       .head_hdr_o       (head_hdr),
       .head_len_o       (head_len),
+      .head_count_o     (head_count),
       .head_stamp_o     (head_stamp),
       .cpl_valid_o      (cpl_valid_o),
       .cpl_ready_i      (cpl_ready_i),
@@ -186,6 +188,7 @@ module pyl_tl_rx
       .head_hdr_i    (head_hdr),
       .head_end_i    (p_head_end),
       .head_len_i    (head_len),
+      .head_count_i  (head_count),
       .head_txn_end_i(p_head_txn_end),
       .head_stamp_i  (head_stamp),
       .head_room_o   (p_head_room),
@@ -219,6 +222,7 @@ module pyl_tl_rx
       .head_hdr_i    (head_hdr),
       .head_end_i    (np_head_end),
       .head_len_i    (head_len),
+      .head_count_i  (head_count),
       .head_txn_end_i(np_head_txn_end),
       .head_stamp_i  (head_stamp),
       .head_room_o   (np_head_room),

@@ -48,6 +48,7 @@ module pyl_tl_rx_parser
     // Shared fields of a new message
     output slot_t               head_hdr_o,
     output logic  [  LEN_W-1:0] head_len_o,
+    output logic  [SLOT_CNT_W-1:0] head_count_o,
     output logic  [STAMP_W-1:0] head_stamp_o,
 
     // Completions to the requester
@@ -155,11 +156,13 @@ module pyl_tl_rx_parser
     end
   end
 
+  // The ready is low while a beat is held, so the hold flag alone steers the
+  // beat muxes and the port valid only qualifies them
   assign cur_valid = fresh || hold_valid_q;
-  assign cur_slots = fresh ? rx_axis_tdata_i : hold_slots_q;
-  assign cur_start = fresh ? rx_axis_tuser_i[BEAT_SLOTS-1:0] & port_kept : hold_start_q;
-  assign cur_kept  = fresh ? port_kept_count : hold_kept_q;
-  assign cur_pos   = fresh ? '0 : hold_pos_q;
+  assign cur_slots = hold_valid_q ? hold_slots_q : rx_axis_tdata_i;
+  assign cur_start = hold_valid_q ? hold_start_q : rx_axis_tuser_i[BEAT_SLOTS-1:0] & port_kept;
+  assign cur_kept  = hold_valid_q ? hold_kept_q : port_kept_count;
+  assign cur_pos   = hold_valid_q ? hold_pos_q : '0;
   assign cur_abort = fresh && rx_axis_tuser_i[AXIS_ABORT_BIT];
 
   // First start at or after the position, and the start after it
@@ -236,11 +239,85 @@ module pyl_tl_rx_parser
   assign tail_p_done = open_live && tail_end && open_class_q == OPEN_P && open_last_q;
 
   // ===========================================================================
+  // Header checks of every slot
+  // ===========================================================================
+  // Each slot is checked as if it were the header, and the head position only
+  // selects the result, to keep the decode off the end of the start search
+  typedef struct packed {
+    logic p_wr;
+    logic p_data;
+    logic np_wr;
+    logic np_data;
+    logic np_rd;
+    logic cpl_wr;
+    logic cpl_rd;
+    logic init;
+    logic credit;
+    logic bad;
+    logic open_match;
+    logic p_held_match;
+    logic np_held_match;
+  } slot_check_t;
+
+  slot_check_t [BEAT_SLOTS-1:0] slot_check;
+  slot_check_t                  check;
+  logic        [BEAT_SLOTS-1:0] head_onehot;
+
+  for (genvar slot = 0; slot < BEAT_SLOTS; slot++) begin : g_check
+    hdr_common_t field;
+    req_hdr_t    request;
+    logic        any_type;
+    logic        single;
+    logic        multi;
+
+    assign field   = hdr_common_t'(cur_slots[slot][$bits(hdr_common_t)-1:0]);
+    assign request = req_hdr_t'(cur_slots[slot]);
+
+    assign slot_check[slot].p_wr    = field.mtype == MSG_P_WR;
+    assign slot_check[slot].p_data  = field.mtype == MSG_P_DATA;
+    assign slot_check[slot].np_wr   = field.mtype == MSG_NP_WR;
+    assign slot_check[slot].np_data = field.mtype == MSG_NP_DATA;
+    assign slot_check[slot].np_rd   = field.mtype == MSG_NP_RD;
+    assign slot_check[slot].cpl_wr  = field.mtype == MSG_CPL_WR;
+    assign slot_check[slot].cpl_rd  = field.mtype == MSG_CPL_RD;
+    assign slot_check[slot].init    = field.mtype == MSG_INIT;
+    assign slot_check[slot].credit  = field.mtype == MSG_CREDIT;
+
+    assign any_type = field.mtype inside {MSG_P_WR, MSG_P_DATA, MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD,
+                                          MSG_CPL_WR, MSG_CPL_RD, MSG_INIT, MSG_CREDIT};
+    assign single = field.mtype inside {MSG_NP_RD, MSG_CPL_WR, MSG_INIT, MSG_CREDIT};
+    assign multi = field.mtype inside {MSG_P_WR, MSG_P_DATA, MSG_NP_WR, MSG_NP_DATA, MSG_CPL_RD};
+
+    assign slot_check[slot].bad = !any_type || (single && field.len != '0)
+        || (multi && field.len == '0)
+        || (field.mtype inside {MSG_P_WR, MSG_NP_WR, MSG_NP_RD}
+            && (request.size > 3'(SIZE_MAX) || request.burst == 2'd3));
+
+    assign slot_check[slot].open_match = field.tag == open_tag_q && 5'(field.beat) == open_next_q;
+    assign slot_check[slot].p_held_match = p_write_q.valid && field.tag == p_write_q.tag
+        && 5'(field.beat) == p_write_q.next_beat;
+    assign slot_check[slot].np_held_match = np_write_q.valid && field.tag == np_write_q.tag
+        && 5'(field.beat) == np_write_q.next_beat;
+
+    logic unused;
+    assign unused = ^{field.qos, field.relaxed, field.strb, field.last, field.nbeats, field.id,
+                      request.addr, request.prot, request.cache, request.axlen, request.common};
+  end
+
+  always_comb begin
+    head_onehot = '0;
+    check       = '0;
+    for (int slot = 0; slot < BEAT_SLOTS; slot++) begin
+      head_onehot[slot] = starts_ahead[slot] && (starts_ahead & BEAT_SLOTS'((1 << slot) - 1)) == '0;
+      if (head_onehot[slot]) check = check | slot_check[slot];
+    end
+  end
+
+  // ===========================================================================
   // Header of a new message
   // ===========================================================================
   slot_t hdr_slot;
   hdr_common_t hdr;
-  req_hdr_t req;
   logic [LEN_W-1:0] head_len;
   pos_t head_slots;
   logic head_fits;
@@ -249,10 +326,13 @@ module pyl_tl_rx_parser
   pos_t head_take;
   logic is_p_wr, is_p_data, is_np_wr, is_np_data, is_np_rd;
   logic is_cpl_wr, is_cpl_rd, is_init, is_credit;
-  logic is_p, is_np, is_cpl, is_request;
-  logic bad_type;
-  logic bad_len;
-  logic bad_req;
+  logic is_p, is_np, is_cpl;
+  logic p_tail_write;
+  logic np_tail_write;
+  logic p_write_valid;
+  logic np_write_valid;
+  logic p_continues;
+  logic np_continues;
   logic bad_data;
   logic malformed;
   logic head_txn_end;
@@ -261,11 +341,13 @@ module pyl_tl_rx_parser
   logic no_session;
   logic overdraw;
   logic accept;
+  logic p_accept;
+  logic np_accept;
+  logic cpl_accept;
   logic [4:0] head_next_beat;
 
   assign hdr_slot = cur_slots[head_pos[1:0]];
   assign hdr = hdr_common_t'(hdr_slot[$bits(hdr_common_t)-1:0]);
-  assign req = req_hdr_t'(hdr_slot);
   assign head_len = LEN_W'(hdr.len) + 1'b1;
   assign head_slots = next_pos - head_pos;
   assign head_fits = LEN_W'(head_slots) >= head_len;
@@ -273,35 +355,38 @@ module pyl_tl_rx_parser
   assign head_cont = has_head && !head_fits && !more;
   assign head_take = head_fits ? pos_t'(head_len) : head_slots;
 
-  assign is_p_wr = hdr.mtype == MSG_P_WR;
-  assign is_p_data = hdr.mtype == MSG_P_DATA;
-  assign is_np_wr = hdr.mtype == MSG_NP_WR;
-  assign is_np_data = hdr.mtype == MSG_NP_DATA;
-  assign is_np_rd = hdr.mtype == MSG_NP_RD;
-  assign is_cpl_wr = hdr.mtype == MSG_CPL_WR;
-  assign is_cpl_rd = hdr.mtype == MSG_CPL_RD;
-  assign is_init = hdr.mtype == MSG_INIT;
-  assign is_credit = hdr.mtype == MSG_CREDIT;
+  assign is_p_wr = check.p_wr;
+  assign is_p_data = check.p_data;
+  assign is_np_wr = check.np_wr;
+  assign is_np_data = check.np_data;
+  assign is_np_rd = check.np_rd;
+  assign is_cpl_wr = check.cpl_wr;
+  assign is_cpl_rd = check.cpl_rd;
+  assign is_init = check.init;
+  assign is_credit = check.credit;
   assign is_p = is_p_wr || is_p_data;
   assign is_np = is_np_wr || is_np_data || is_np_rd;
   assign is_cpl = is_cpl_wr || is_cpl_rd;
-  assign is_request = is_p_wr || is_np_wr || is_np_rd;
 
-  assign bad_type = !(is_p || is_np || is_cpl || is_init || is_credit);
-  assign bad_len = ((is_np_rd || is_cpl_wr || is_init || is_credit) && hdr.len != '0)
-      || ((is_p_wr || is_p_data || is_np_wr || is_np_data || is_cpl_rd) && hdr.len == '0);
-  assign bad_req = is_request && (req.size > 3'(SIZE_MAX) || req.burst == 2'd3);
-  assign bad_data = (is_p_data && !(p_write_tail.valid && p_write_tail.tag == hdr.tag
-                                    && p_write_tail.next_beat == 5'(hdr.beat)))
-      || (is_np_data && !(np_write_tail.valid && np_write_tail.tag == hdr.tag
-                          && np_write_tail.next_beat == 5'(hdr.beat)));
-  assign malformed = bad_type || bad_len || bad_req || bad_data || head_cut;
+  // Write in progress as the tail leaves it, the same as the write state
+  // above but built from the per-slot matches
+  assign p_tail_write = open_live && tail_end && open_write_q && open_class_q == OPEN_P;
+  assign np_tail_write = open_live && tail_end && open_write_q && open_class_q == OPEN_NP;
+  assign p_write_valid = p_tail_write ? !open_last_q : !session_end_i && p_write_q.valid;
+  assign np_write_valid = np_tail_write ? !open_last_q : !session_end_i && np_write_q.valid;
+  assign p_continues = p_tail_write ? !open_last_q && check.open_match
+      : !session_end_i && check.p_held_match;
+  assign np_continues = np_tail_write ? !open_last_q && check.open_match
+      : !session_end_i && check.np_held_match;
+
+  assign bad_data = (is_p_data && !p_continues) || (is_np_data && !np_continues);
+  assign malformed = check.bad || bad_data || head_cut;
 
   // A new request of a class ends that class's incomplete write, which is
   // dropped whole. A read between the chunks of a non-posted write is taken
   // the same way, because it would otherwise publish the partial write.
-  assign p_txn_drop = has_head && is_p_wr && p_write_tail.valid;
-  assign np_txn_drop = has_head && (is_np_wr || is_np_rd) && np_write_tail.valid;
+  assign p_txn_drop = has_head && is_p_wr && p_write_valid;
+  assign np_txn_drop = has_head && (is_np_wr || is_np_rd) && np_write_valid;
 
   assign head_txn_end = is_np_rd || hdr.last;
   assign head_next_beat = 5'(hdr.beat) + hdr.nbeats;
@@ -309,10 +394,17 @@ module pyl_tl_rx_parser
   assign no_session = has_head && !malformed && (is_p || is_np || is_cpl) && !session_up_i;
   assign overdraw = has_head && !malformed && session_up_i
       && ((is_p && !p_head_room_i) || (is_np && !np_head_room_i));
-  assign accept = has_head && !malformed && !no_session && !overdraw;
+  // Each class is accepted on its own terms, so the room checks of the
+  // queues stay off the completion and control paths
+  assign p_accept = has_head && !malformed && session_up_i && is_p && p_head_room_i;
+  assign np_accept = has_head && !malformed && session_up_i && is_np && np_head_room_i;
+  assign cpl_accept = has_head && !malformed && session_up_i && is_cpl;
+  assign accept = p_accept || np_accept || cpl_accept
+      || (has_head && !malformed && (is_init || is_credit));
 
   assign head_hdr_o = hdr_slot;
   assign head_len_o = head_len;
+  assign head_count_o = SLOT_CNT_W'(head_data);
   assign head_stamp_o = p_count_q + STAMP_W'(tail_p_done);
 
   // ===========================================================================
@@ -328,8 +420,8 @@ module pyl_tl_rx_parser
       ? tail_take : '0;
   assign np_tail_w = (open_live && open_class_q == OPEN_NP && (tail_end || tail_cont) && !np_txn_drop)
       ? tail_take : '0;
-  assign p_head_w = (accept && is_p) ? head_data : '0;
-  assign np_head_w = (accept && is_np) ? head_data : '0;
+  assign p_head_w = p_accept ? head_data : '0;
+  assign np_head_w = np_accept ? head_data : '0;
 
   function automatic slot_t [BEAT_SLOTS-1:0] gather(slot_t [BEAT_SLOTS-1:0] slots, pos_t from,
                                                     pos_t tail_w, pos_t head_from);
@@ -346,7 +438,7 @@ module pyl_tl_rx_parser
   assign p_tail_end_o    = open_live && open_class_q == OPEN_P && tail_end;
   assign p_tail_drop_o   = open_live && open_class_q == OPEN_P && (tail_cut || tail_abort);
   assign p_txn_drop_o    = p_txn_drop;
-  assign p_head_push_o   = accept && is_p;
+  assign p_head_push_o   = p_accept;
   assign p_head_end_o    = head_fits;
   assign p_head_txn_end_o = hdr.last;
 
@@ -356,7 +448,7 @@ module pyl_tl_rx_parser
   assign np_tail_end_o    = open_live && open_class_q == OPEN_NP && tail_end;
   assign np_tail_drop_o   = open_live && open_class_q == OPEN_NP && (tail_cut || tail_abort);
   assign np_txn_drop_o    = np_txn_drop;
-  assign np_head_push_o   = accept && is_np;
+  assign np_head_push_o   = np_accept;
   assign np_head_end_o    = head_fits;
   assign np_head_txn_end_o = head_txn_end;
 
@@ -402,7 +494,7 @@ module pyl_tl_rx_parser
   assign push_fill = cpl_tail && (fill_take == partial_room || (tail_end && rest_take == '0));
   assign push_rest = cpl_tail && tail_end && rest_take != '0;
   assign push_first = push_fill || cpl_cut;
-  assign push_head = accept && is_cpl && head_fits;
+  assign push_head = cpl_accept && head_fits;
 
   always_comb begin
     fill_beat       = partial_q;
@@ -439,7 +531,7 @@ module pyl_tl_rx_parser
     if (cpl_cut || push_fill) partial_d = '0;
     if (cpl_tail && !push_fill) partial_d = fill_beat;
     if (cpl_tail && rest_take != '0 && !tail_end) partial_d = rest_beat;
-    if (accept && is_cpl && !head_fits) partial_d = head_beat;
+    if (cpl_accept && !head_fits) partial_d = head_beat;
   end
 
   assign push_count = 2'(push_first) + 2'(push_rest) + 2'(push_head);
@@ -486,14 +578,14 @@ module pyl_tl_rx_parser
     np_write_d = np_write_tail;
     if (p_txn_drop) p_write_d.valid = 1'b0;
     if (np_txn_drop) np_write_d.valid = 1'b0;
-    if (accept && head_fits && (is_p_wr || is_p_data)) begin
+    if (p_accept && head_fits && (is_p_wr || is_p_data)) begin
       p_write_d = '{valid: !hdr.last, tag: hdr.tag, next_beat: head_next_beat};
     end
-    if (accept && head_fits && (is_np_wr || is_np_data)) begin
+    if (np_accept && head_fits && (is_np_wr || is_np_data)) begin
       np_write_d = '{valid: !hdr.last, tag: hdr.tag, next_beat: head_next_beat};
     end
     p_count_d = p_count_q + STAMP_W'(tail_p_done)
-        + STAMP_W'(accept && head_fits && is_p && hdr.last);
+        + STAMP_W'(p_accept && head_fits && hdr.last);
   end
 
   // ===========================================================================
@@ -561,8 +653,8 @@ module pyl_tl_rx_parser
       cpl_wr_q <= cpl_wr_q + CPL_PTR_W'(push_count);
       cpl_rd_q <= cpl_rd_q + CPL_PTR_W'(cpl_pop);
       cpl_used_q <= cpl_used_d;
-      p_received_q   <= (open_live && open_class_q == OPEN_P && tail_end) || (accept && is_p && head_fits);
-      np_received_q  <= (open_live && open_class_q == OPEN_NP && tail_end) || (accept && is_np && head_fits);
+      p_received_q   <= (open_live && open_class_q == OPEN_P && tail_end) || (p_accept && head_fits);
+      np_received_q  <= (open_live && open_class_q == OPEN_NP && tail_end) || (np_accept && head_fits);
       cpl_received_q <= cpl_pop && cpl_beat_o.eop && !cpl_beat_o.abort;
       no_session_q <= killed || no_session;
       aborted_q <= open_live && tail_abort;
@@ -582,9 +674,9 @@ module pyl_tl_rx_parser
   assign cpl_valid_o = cpl_used_q != '0;
   assign cpl_beat_o = cpl_fifo_q[cpl_rd_q];
 
-  assign init_valid_o = accept && is_init;
+  assign init_valid_o = has_head && !malformed && is_init;
   assign init_hdr_o = init_hdr_t'(hdr_slot);
-  assign credit_valid_o = accept && is_credit;
+  assign credit_valid_o = has_head && !malformed && is_credit;
   assign credit_hdr_o = credit_hdr_t'(hdr_slot);
 
   assign p_received_o = p_received_q;
@@ -601,8 +693,7 @@ module pyl_tl_rx_parser
   // tlast follows from the length fields, and the fields the parser does not
   // check travel on in the slots
   logic unused;
-  assign unused = ^{rx_axis_tlast_i, hdr.qos, hdr.relaxed, hdr.strb, hdr.id, req.addr, req.prot,
-                    req.cache, req.axlen, req.common};
+  assign unused = ^{rx_axis_tlast_i, hdr.qos, hdr.relaxed, hdr.strb, hdr.id, hdr.mtype};
 
   // ===========================================================================
   // Assertions

@@ -24,6 +24,7 @@ module pyl_tl_rx_queue
     input  slot_t                  head_hdr_i,
     input  logic                   head_end_i,
     input  logic  [     LEN_W-1:0] head_len_i,
+    input  logic  [SLOT_CNT_W-1:0] head_count_i,
     input  logic                   head_txn_end_i,
     input  logic  [   STAMP_W-1:0] head_stamp_i,
     output logic                   head_room_o,
@@ -134,81 +135,94 @@ module pyl_tl_rx_queue
   // ===========================================================================
   // Write side
   // ===========================================================================
-  ring_ptr_t ring_head;
-  meta_ptr_t meta_head;
-  logic [IDX_W-1:0] list_base;
-  logic [META_W:0] hdrs_used;
-  logic [USED_W-1:0] data_used;
+  // Each pointer that a write can start from is advanced by 0 to 4 slots, and
+  // its room found, from registers alone. The parser's counts and drops come
+  // late in the cycle, so they only steer muxes.
+  localparam int unsigned STARTS = 3;
+  localparam int unsigned START_WR = 0;
+  localparam int unsigned START_BASE = 1;
+  localparam int unsigned START_TXN = 2;
+  localparam int unsigned ROOM_W = 5;
+
+  ring_ptr_t        start_ring [STARTS];
+  meta_ptr_t        start_meta [STARTS];
+  ring_ptr_t        start_sum  [STARTS][BEAT_SLOTS+1];
+  logic [ROOM_W-1:0] start_room [STARTS];
+  logic             start_hdr_ok[STARTS];
+
+  assign start_ring[START_WR]   = session_end_i ? ring_txn_q : ring_wr_q;
+  assign start_ring[START_BASE] = session_end_i ? ring_txn_q : ring_base_q;
+  assign start_ring[START_TXN]  = ring_txn_q;
+  assign start_meta[START_WR]   = session_end_i ? meta_txn_q : meta_wr_q;
+  assign start_meta[START_BASE] = session_end_i ? meta_txn_q : meta_base_q;
+  assign start_meta[START_TXN]  = meta_txn_q;
+
+  for (genvar start = 0; start < STARTS; start++) begin : g_start
+    logic [USED_W-1:0] used;
+    logic [USED_W-1:0] room;
+
+    for (genvar step = 0; step <= BEAT_SLOTS; step++) begin : g_step
+      assign start_sum[start][step] = ring_add(start_ring[start], LEN_W'(step));
+    end
+
+    // Room counts one slot over the capacity, for the header
+    assign used = ring_used(start_ring[start], ring_free_q);
+    assign room = USED_W'(DATA_CAP) + 1'b1 - used;
+    assign start_room[start] = (room > USED_W'({ROOM_W{1'b1}})) ? '1 : ROOM_W'(room);
+    assign start_hdr_ok[start] = start_meta[start] - meta_free_q < (META_W + 1)'(HDR_CAP);
+  end
+
+  // A new request that ends an incomplete write restarts from the last
+  // transaction, and a dropped tail from the last message
+  logic [1:0] start_sel;
+  logic       txn_moves;
+  logic       ends_tail;
+  ring_ptr_t  ring_head;
+  ring_ptr_t  ring_end;
+  meta_ptr_t  meta_head;
+  meta_ptr_t  meta_end;
+  logic [SLOT_CNT_W-1:0] head_sum;
+  logic [1:0] write_rot;
+
+  assign txn_moves = tail_end_i && open_txn_end_q;
+  assign ends_tail = tail_end_i || tail_drop_i || txn_drop_i;
+  assign start_sel = (txn_drop_i && !txn_moves) ? 2'(START_TXN)
+                   : tail_drop_i ? 2'(START_BASE) : 2'(START_WR);
+
+  assign ring_head = start_sum[start_sel][tail_count_i];
+  assign head_sum  = tail_count_i + head_count_i;
+  assign ring_end  = head_push_i ? start_sum[start_sel][head_sum] : ring_head;
+  assign meta_head = start_meta[start_sel];
+  assign meta_end  = start_meta[start_sel] + (META_W + 1)'(head_push_i);
+  assign write_rot = start_ring[start_sel].idx[1:0];
 
   always_comb begin
-    ring_wr_d      = ring_wr_q;
-    ring_base_d    = ring_base_q;
-    ring_txn_d     = ring_txn_q;
-    meta_wr_d      = meta_wr_q;
-    meta_base_d    = meta_base_q;
-    meta_txn_d     = meta_txn_q;
+    ring_wr_d      = ring_end;
+    meta_wr_d      = meta_end;
+    ring_base_d    = ends_tail ? ring_head : start_ring[START_BASE];
+    meta_base_d    = ends_tail ? meta_head : start_meta[START_BASE];
+    ring_txn_d     = txn_moves ? ring_head : ring_txn_q;
+    meta_txn_d     = txn_moves ? meta_head : meta_txn_q;
     open_txn_end_d = open_txn_end_q;
 
-    // Session end, the partial transaction at the tail goes
-    if (session_end_i) begin
-      ring_wr_d   = ring_txn_q;
-      ring_base_d = ring_txn_q;
-      meta_wr_d   = meta_txn_q;
-      meta_base_d = meta_txn_q;
-    end
-
-    // Tail of the open message
-    if (tail_drop_i) begin
-      ring_wr_d = ring_base_d;
-      meta_wr_d = meta_base_d;
-    end else begin
-      ring_wr_d = ring_add(ring_wr_d, LEN_W'(tail_count_i));
-      if (tail_end_i) begin
-        ring_base_d = ring_wr_d;
-        meta_base_d = meta_wr_d;
-        if (open_txn_end_q) begin
-          ring_txn_d = ring_wr_d;
-          meta_txn_d = meta_wr_d;
-        end
-      end
-    end
-
-    // Incomplete write ended by a new request
-    if (txn_drop_i) begin
-      ring_wr_d   = ring_txn_d;
-      ring_base_d = ring_txn_d;
-      meta_wr_d   = meta_txn_d;
-      meta_base_d = meta_txn_d;
-    end
-
-    ring_head = ring_wr_d;
-    meta_head = meta_wr_d;
-
-    // New message
     if (head_push_i) begin
-      meta_wr_d      = meta_wr_d + 1'b1;
-      ring_wr_d      = ring_add(ring_wr_d, LEN_W'(wr_count_i - tail_count_i));
       open_txn_end_d = head_txn_end_i;
       if (head_end_i) begin
-        ring_base_d = ring_wr_d;
-        meta_base_d = meta_wr_d;
+        ring_base_d = ring_end;
+        meta_base_d = meta_end;
         if (head_txn_end_i) begin
-          ring_txn_d = ring_wr_d;
-          meta_txn_d = meta_wr_d;
+          ring_txn_d = ring_end;
+          meta_txn_d = meta_end;
         end
       end
     end
   end
 
-  // A message dropped in this cycle writes nothing, so the run starts at the
-  // pointer left by the drop
-  assign list_base = (tail_drop_i || txn_drop_i) ? ring_head.idx : ring_wr_q.idx;
-
   // Room for the new message, against the slots the completer has taken
-  assign data_used = ring_used(ring_head, ring_free_q);
-  assign hdrs_used = meta_head - meta_free_q;
-  assign head_room_o = hdrs_used < (META_W + 1)'(HDR_CAP)
-      && data_used + USED_W'(head_len_i) <= USED_W'(DATA_CAP) + 1'b1;
+  logic [ROOM_W-1:0] need;
+
+  assign need = ROOM_W'(tail_count_i) + ROOM_W'(head_len_i);
+  assign head_room_o = start_hdr_ok[start_sel] && need <= start_room[start_sel];
 
   always_ff @(posedge clk_i) begin
     if (head_push_i) begin
@@ -233,15 +247,22 @@ module pyl_tl_rx_queue
   for (genvar bank = 0; bank < BEAT_SLOTS; bank++) begin : g_bank
     logic [1:0] index;
 
-    assign index = 2'(bank) - list_base[1:0];
+    logic [ROW_W-1:0] start_row[STARTS];
+
+    for (genvar start = 0; start < STARTS; start++) begin : g_start_row
+      assign start_row[start] = bank_row(start_ring[start].idx, 2'(bank));
+    end
+
+    assign index = 2'(bank) - write_rot;
     assign bank_we[bank] = SLOT_CNT_W'(index) < wr_count_i;
-    assign bank_waddr[bank] = bank_row(list_base, 2'(bank));
+    assign bank_waddr[bank] = start_row[start_sel];
     assign bank_wdata[bank] = wr_slots_i[index];
     assign bank_raddr[bank] = bank_row(ring_rd_q.idx, 2'(bank));
 
     pyl_ram_1r1w #(
-        .DEPTH(ROWS),
-        .WIDTH(SLOT_W)
+        .DEPTH      (ROWS),
+        .WIDTH      (SLOT_W),
+        .BUFFER_BITS(RING * SLOT_W)
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (bank_we[bank]),
@@ -463,6 +484,7 @@ module pyl_tl_rx_queue
   `PYL_ASSERT(a_drop_writes_nothing, (tail_drop_i || txn_drop_i) |-> tail_count_i == '0)
   `PYL_ASSERT(a_count_legal, wr_count_i <= SLOT_CNT_W'(BEAT_SLOTS) && tail_count_i <= wr_count_i)
   `PYL_ASSERT(a_head_has_room, head_push_i |-> head_room_o)
+  `PYL_ASSERT(a_head_count, head_push_i |-> head_sum == wr_count_i)
   `PYL_ASSERT(a_ring_bound, ring_used(ring_wr_q, ring_free_q) <= USED_W'(RING))
   `PYL_ASSERT(a_meta_bound, meta_wr_q - meta_free_q <= (META_W + 1)'(HDR_CAP))
   `PYL_ASSERT(a_flush_behind_write, flush_q |-> ring_used(ring_wr_q, flush_ring_q) <= USED_W'(RING))

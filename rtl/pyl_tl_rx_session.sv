@@ -182,9 +182,11 @@ module pyl_tl_rx_session
   assign session_up_d = init_sent_d && init_received_d && !answer_owed_d;
 
   // The completer's idle flag is a cycle behind a beat it has just taken, so
-  // it must hold for two cycles
+  // it must hold for two cycles. Draining starts from the registered session
+  // end, a cycle after the init that ends the session, to keep the parser's
+  // decode off this flag.
   assign drained = queues_empty_i && mgr_idle_i && drained_q;
-  assign draining_d = (draining_q || (session_up_q && !session_up_d)) && !drained;
+  assign draining_d = (draining_q || session_end_q) && !drained;
 
   // ===========================================================================
   // Credit counts
@@ -204,6 +206,13 @@ module pyl_tl_rx_session
       own_freed_d.np_data = own_freed_q.np_data + np_freed_data_i;
     end
   end
+
+  // A count moves exactly when a nonzero amount is freed, because no amount
+  // reaches the modulus
+  logic own_freed_change;
+
+  assign own_freed_change = send_open ? own_freed_q != '0
+      : p_freed_hdr_i != '0 || p_freed_data_i != '0 || np_freed_hdr_i != '0 || np_freed_data_i != '0;
 
   // ===========================================================================
   // Registers
@@ -280,7 +289,7 @@ module pyl_tl_rx_session
             np_data: credit_hdr_i.np_data
         };
       end
-      own_freed_valid_q <= own_freed_d != own_freed_q;
+      own_freed_valid_q <= own_freed_change;
       own_freed_q       <= own_freed_d;
     end
   end

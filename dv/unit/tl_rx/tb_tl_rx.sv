@@ -1277,6 +1277,84 @@ module tb_tl_rx;
     final_checks(1'b1);
   endtask
 
+  // Overdraws packed at full rate between messages that fit, in the same
+  // beats, so only the message without room is dropped
+  task automatic take_or_overdraw(ref msg_t msg, input bit fits);
+    if (fits) model_take(msg);
+    push_msg(msg);
+  endtask
+
+  task automatic test_overdraw_packed();
+    msg_t msg;
+    idle_pct = 0;
+    full_beat_pct = 100;
+    bring_up();
+    p_ready_pct = 0;
+    np_ready_pct = 0;
+
+    // P headers full, then a mix where both P writes overdraw
+    for (int index = 0; index < RX_P_HDR; index++) begin
+      msg = new_msg(MSG_P_WR, 2);
+      msg.slots[0] = make_hdr(MSG_P_WR, 2, 0, 0, 1, 1'b1, 3'd2, 2'd1);
+      fill_data(msg);
+      take_or_overdraw(msg, 1'b1);
+    end
+    for (int round = 0; round < 4; round++) begin
+      msg = new_msg(MSG_CPL_RD, 3);
+      msg.slots[0] = make_hdr(MSG_CPL_RD, 3, round, 0, 2, 1'b1, 3'd0, 2'd0);
+      fill_data(msg);
+      take_or_overdraw(msg, 1'b1);
+      msg = new_msg(MSG_P_WR, 1 + round % 3 + 1);
+      msg.slots[0] = make_hdr(MSG_P_WR, 1 + round % 3 + 1, 0, 0, 1, 1'b1, 3'd2, 2'd1);
+      fill_data(msg);
+      take_or_overdraw(msg, 1'b0);
+      msg = new_msg(MSG_NP_RD, 1);
+      msg.slots[0] = make_hdr(MSG_NP_RD, 1, round, 0, 0, 1'b0, 3'd2, 2'd1);
+      take_or_overdraw(msg, 1'b1);
+      msg = new_msg(MSG_CPL_WR, 1);
+      msg.slots[0] = make_hdr(MSG_CPL_WR, 1, round, 0, 0, 1'b1, 3'd0, 2'd0);
+      take_or_overdraw(msg, 1'b1);
+    end
+    wait_stream();
+    if (count_overdraw != 4) fail($sformatf("P: OVERDRAW %0d, expected 4", count_overdraw));
+    count_overdraw = 0;
+    p_ready_pct = 100;
+    np_ready_pct = 100;
+    wait_quiet();
+    p_ready_pct = 0;
+    np_ready_pct = 0;
+
+    // NP data full, then overdrawing NP writes around a read and P writes
+    // that fit. A read needs no data slot, so it still fits.
+    for (int index = 0; index < RX_NP_DATA / 8; index++) begin
+      msg = new_msg(MSG_NP_WR, 9);
+      msg.slots[0] = make_hdr(MSG_NP_WR, 9, index, 0, 2, 1'b1, 3'd6, 2'd1);
+      fill_data(msg);
+      take_or_overdraw(msg, 1'b1);
+    end
+    for (int round = 0; round < 4; round++) begin
+      msg = new_msg(MSG_NP_WR, 2 + round);
+      msg.slots[0] = make_hdr(MSG_NP_WR, 2 + round, 40 + round, 0, 1, 1'b1, 3'd4, 2'd1);
+      fill_data(msg);
+      take_or_overdraw(msg, 1'b0);
+      msg = new_msg(MSG_P_WR, 5);
+      msg.slots[0] = make_hdr(MSG_P_WR, 5, 0, 0, 1, 1'b1, 3'd6, 2'd1);
+      fill_data(msg);
+      take_or_overdraw(msg, 1'b1);
+      msg = new_msg(MSG_NP_RD, 1);
+      msg.slots[0] = make_hdr(MSG_NP_RD, 1, 50 + round, 0, 0, 1'b0, 3'd2, 2'd1);
+      take_or_overdraw(msg, 1'b1);
+    end
+    wait_stream();
+    if (count_overdraw != 4) fail($sformatf("NP: OVERDRAW %0d, expected 4", count_overdraw));
+    count_overdraw = 0;
+    p_ready_pct = 100;
+    np_ready_pct = 100;
+    final_checks(1'b1);
+    $display("INFO %s: %0d P, %0d NP, %0d CPL delivered", test_name, delivered_p, delivered_np,
+             delivered_cpl);
+  endtask
+
   // Reset in mid-traffic just after the peer's init, with the peer's init
   // also waiting in the first cycle after reset. Both are lost, so this end
   // opens and the peer answers.
@@ -1577,6 +1655,7 @@ module tb_tl_rx;
     else if (test_name == "rx_session") test_session();
     else if (test_name == "rx_drain") test_drain();
     else if (test_name == "rx_overdraw") test_overdraw();
+    else if (test_name == "rx_overdraw_packed") test_overdraw_packed();
     else if (test_name == "rx_reset") test_reset();
     else if (test_name == "rx_enable") test_enable();
     else if (test_name == "rx_cpl_rate") test_cpl_rate();
