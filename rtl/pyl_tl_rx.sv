@@ -59,8 +59,6 @@ module pyl_tl_rx
 
   `include "pyl_assert.svh"
 
-  localparam int unsigned LEN_W = 5;
-
   // ===========================================================================
   // Nets
   // ===========================================================================
@@ -99,7 +97,7 @@ module pyl_tl_rx
   logic                         np_busy;
 
   slot_t                        head_hdr;
-  logic        [     LEN_W-1:0] head_len;
+  logic        [           3:0] head_len_m1;
   logic        [SLOT_CNT_W-1:0] head_count;
   logic        [   STAMP_W-1:0] head_stamp;
   logic                         init_valid;
@@ -148,7 +146,7 @@ module pyl_tl_rx
       .np_head_txn_end_o(np_head_txn_end),
       .np_head_room_i   (np_head_room),
       .head_hdr_o       (head_hdr),
-      .head_len_o       (head_len),
+      .head_len_m1_o    (head_len_m1),
       .head_count_o     (head_count),
       .head_stamp_o     (head_stamp),
       .cpl_valid_o      (cpl_valid_o),
@@ -187,7 +185,7 @@ module pyl_tl_rx
       .head_push_i   (p_head_push),
       .head_hdr_i    (head_hdr),
       .head_end_i    (p_head_end),
-      .head_len_i    (head_len),
+      .head_len_m1_i (head_len_m1),
       .head_count_i  (head_count),
       .head_txn_end_i(p_head_txn_end),
       .head_stamp_i  (head_stamp),
@@ -221,7 +219,7 @@ module pyl_tl_rx
       .head_push_i   (np_head_push),
       .head_hdr_i    (head_hdr),
       .head_end_i    (np_head_end),
-      .head_len_i    (head_len),
+      .head_len_m1_i (head_len_m1),
       .head_count_i  (head_count),
       .head_txn_end_i(np_head_txn_end),
       .head_stamp_i  (head_stamp),

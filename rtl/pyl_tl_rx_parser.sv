@@ -47,7 +47,7 @@ module pyl_tl_rx_parser
 
     // Shared fields of a new message
     output slot_t               head_hdr_o,
-    output logic  [  LEN_W-1:0] head_len_o,
+    output logic  [        3:0] head_len_m1_o,
     output logic  [SLOT_CNT_W-1:0] head_count_o,
     output logic  [STAMP_W-1:0] head_stamp_o,
 
@@ -253,6 +253,7 @@ module pyl_tl_rx_parser
     logic cpl_rd;
     logic init;
     logic credit;
+    logic [3:0] len;
     logic bad;
     logic open_match;
     logic p_held_match;
@@ -282,6 +283,7 @@ module pyl_tl_rx_parser
     assign slot_check[slot].cpl_rd  = field.mtype == MSG_CPL_RD;
     assign slot_check[slot].init    = field.mtype == MSG_INIT;
     assign slot_check[slot].credit  = field.mtype == MSG_CREDIT;
+    assign slot_check[slot].len     = field.len;
 
     assign any_type = field.mtype inside {MSG_P_WR, MSG_P_DATA, MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD,
                                           MSG_CPL_WR, MSG_CPL_RD, MSG_INIT, MSG_CREDIT};
@@ -323,7 +325,6 @@ module pyl_tl_rx_parser
   logic head_fits;
   logic head_cut;
   logic head_cont;
-  pos_t head_take;
   logic is_p_wr, is_p_data, is_np_wr, is_np_data, is_np_rd;
   logic is_cpl_wr, is_cpl_rd, is_init, is_credit;
   logic is_p, is_np, is_cpl;
@@ -348,12 +349,11 @@ module pyl_tl_rx_parser
 
   assign hdr_slot = cur_slots[head_pos[1:0]];
   assign hdr = hdr_common_t'(hdr_slot[$bits(hdr_common_t)-1:0]);
-  assign head_len = LEN_W'(hdr.len) + 1'b1;
+  assign head_len = LEN_W'(check.len) + 1'b1;
   assign head_slots = next_pos - head_pos;
-  assign head_fits = LEN_W'(head_slots) >= head_len;
+  assign head_fits = LEN_W'(head_slots) > LEN_W'(check.len);
   assign head_cut = has_head && !head_fits && more;
   assign head_cont = has_head && !head_fits && !more;
-  assign head_take = head_fits ? pos_t'(head_len) : head_slots;
 
   assign is_p_wr = check.p_wr;
   assign is_p_data = check.p_data;
@@ -403,7 +403,7 @@ module pyl_tl_rx_parser
       || (has_head && !malformed && (is_init || is_credit));
 
   assign head_hdr_o = hdr_slot;
-  assign head_len_o = head_len;
+  assign head_len_m1_o = check.len;
   assign head_count_o = SLOT_CNT_W'(head_data);
   assign head_stamp_o = p_count_q + STAMP_W'(tail_p_done);
 
@@ -414,7 +414,7 @@ module pyl_tl_rx_parser
   pos_t p_head_w, np_head_w;
   pos_t head_data;
 
-  assign head_data = head_take - 1'b1;
+  assign head_data = head_fits ? pos_t'(check.len) : head_slots - 1'b1;
 
   assign p_tail_w = (open_live && open_class_q == OPEN_P && (tail_end || tail_cont) && !p_txn_drop)
       ? tail_take : '0;
@@ -674,9 +674,9 @@ module pyl_tl_rx_parser
   assign cpl_valid_o = cpl_used_q != '0;
   assign cpl_beat_o = cpl_fifo_q[cpl_rd_q];
 
-  assign init_valid_o = has_head && !malformed && is_init;
+  assign init_valid_o = has_head && is_init && !check.bad && !head_cut;
   assign init_hdr_o = init_hdr_t'(hdr_slot);
-  assign credit_valid_o = has_head && !malformed && is_credit;
+  assign credit_valid_o = has_head && is_credit && !check.bad && !head_cut;
   assign credit_hdr_o = credit_hdr_t'(hdr_slot);
 
   assign p_received_o = p_received_q;
@@ -693,7 +693,7 @@ module pyl_tl_rx_parser
   // tlast follows from the length fields, and the fields the parser does not
   // check travel on in the slots
   logic unused;
-  assign unused = ^{rx_axis_tlast_i, hdr.qos, hdr.relaxed, hdr.strb, hdr.id, hdr.mtype};
+  assign unused = ^{rx_axis_tlast_i, hdr.qos, hdr.relaxed, hdr.strb, hdr.id, hdr.mtype, hdr.len};
 
   // ===========================================================================
   // Assertions

@@ -23,7 +23,7 @@ module pyl_tl_rx_queue
     input  logic                   head_push_i,
     input  slot_t                  head_hdr_i,
     input  logic                   head_end_i,
-    input  logic  [     LEN_W-1:0] head_len_i,
+    input  logic  [           3:0] head_len_m1_i,
     input  logic  [SLOT_CNT_W-1:0] head_count_i,
     input  logic                   head_txn_end_i,
     input  logic  [   STAMP_W-1:0] head_stamp_i,
@@ -165,9 +165,8 @@ module pyl_tl_rx_queue
       assign start_sum[start][step] = ring_add(start_ring[start], LEN_W'(step));
     end
 
-    // Room counts one slot over the capacity, for the header
     assign used = ring_used(start_ring[start], ring_free_q);
-    assign room = USED_W'(DATA_CAP) + 1'b1 - used;
+    assign room = USED_W'(DATA_CAP) - used;
     assign start_room[start] = (room > USED_W'({ROOM_W{1'b1}})) ? '1 : ROOM_W'(room);
     assign start_hdr_ok[start] = start_meta[start] - meta_free_q < (META_W + 1)'(HDR_CAP);
   end
@@ -221,13 +220,13 @@ module pyl_tl_rx_queue
   // Room for the new message, against the slots the completer has taken
   logic [ROOM_W-1:0] need;
 
-  assign need = ROOM_W'(tail_count_i) + ROOM_W'(head_len_i);
+  assign need = ROOM_W'(tail_count_i) + ROOM_W'(head_len_m1_i);
   assign head_room_o = start_hdr_ok[start_sel] && need <= start_room[start_sel];
 
   always_ff @(posedge clk_i) begin
     if (head_push_i) begin
       meta_q[meta_head[META_W-1:0]] <= '{
-          len_m1: 4'(head_len_i - 1'b1),
+          len_m1: head_len_m1_i,
           txn_end: head_txn_end_i,
           stamp: head_stamp_i
       };
@@ -254,7 +253,7 @@ module pyl_tl_rx_queue
     end
 
     assign index = 2'(bank) - write_rot;
-    assign bank_we[bank] = SLOT_CNT_W'(index) < wr_count_i;
+    assign bank_we[bank] = head_push_i ? SLOT_CNT_W'(index) < head_sum : SLOT_CNT_W'(index) < tail_count_i;
     assign bank_waddr[bank] = start_row[start_sel];
     assign bank_wdata[bank] = wr_slots_i[index];
     assign bank_raddr[bank] = bank_row(ring_rd_q.idx, 2'(bank));
