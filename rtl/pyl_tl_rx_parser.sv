@@ -46,10 +46,10 @@ module pyl_tl_rx_parser
     input  logic                   np_head_room_i,
 
     // Shared fields of a new message
-    output slot_t               head_hdr_o,
-    output logic  [        3:0] head_len_m1_o,
+    output slot_t                  head_hdr_o,
+    output logic  [           3:0] head_len_m1_o,
     output logic  [SLOT_CNT_W-1:0] head_count_o,
-    output logic  [STAMP_W-1:0] head_stamp_o,
+    output logic  [   STAMP_W-1:0] head_stamp_o,
 
     // Completions to the requester
     output logic      cpl_valid_o,
@@ -271,19 +271,19 @@ module pyl_tl_rx_parser
     logic        single;
     logic        multi;
 
-    assign field   = hdr_common_t'(cur_slots[slot][$bits(hdr_common_t)-1:0]);
+    assign field = hdr_common_t'(cur_slots[slot][$bits(hdr_common_t)-1:0]);
     assign request = req_hdr_t'(cur_slots[slot]);
 
-    assign slot_check[slot].p_wr    = field.mtype == MSG_P_WR;
-    assign slot_check[slot].p_data  = field.mtype == MSG_P_DATA;
-    assign slot_check[slot].np_wr   = field.mtype == MSG_NP_WR;
+    assign slot_check[slot].p_wr = field.mtype == MSG_P_WR;
+    assign slot_check[slot].p_data = field.mtype == MSG_P_DATA;
+    assign slot_check[slot].np_wr = field.mtype == MSG_NP_WR;
     assign slot_check[slot].np_data = field.mtype == MSG_NP_DATA;
-    assign slot_check[slot].np_rd   = field.mtype == MSG_NP_RD;
-    assign slot_check[slot].cpl_wr  = field.mtype == MSG_CPL_WR;
-    assign slot_check[slot].cpl_rd  = field.mtype == MSG_CPL_RD;
-    assign slot_check[slot].init    = field.mtype == MSG_INIT;
-    assign slot_check[slot].credit  = field.mtype == MSG_CREDIT;
-    assign slot_check[slot].len     = field.len;
+    assign slot_check[slot].np_rd = field.mtype == MSG_NP_RD;
+    assign slot_check[slot].cpl_wr = field.mtype == MSG_CPL_WR;
+    assign slot_check[slot].cpl_rd = field.mtype == MSG_CPL_RD;
+    assign slot_check[slot].init = field.mtype == MSG_INIT;
+    assign slot_check[slot].credit = field.mtype == MSG_CREDIT;
+    assign slot_check[slot].len = field.len;
 
     assign any_type = field.mtype inside {MSG_P_WR, MSG_P_DATA, MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD,
                                           MSG_CPL_WR, MSG_CPL_RD, MSG_INIT, MSG_CREDIT};
@@ -394,6 +394,7 @@ module pyl_tl_rx_parser
   assign no_session = has_head && !malformed && (is_p || is_np || is_cpl) && !session_up_i;
   assign overdraw = has_head && !malformed && session_up_i
       && ((is_p && !p_head_room_i) || (is_np && !np_head_room_i));
+
   // Each class is accepted on its own terms, so the room checks of the
   // queues stay off the completion and control paths
   assign p_accept = has_head && !malformed && session_up_i && is_p && p_head_room_i;
@@ -584,8 +585,7 @@ module pyl_tl_rx_parser
     if (np_accept && head_fits && (is_np_wr || is_np_data)) begin
       np_write_d = '{valid: !hdr.last, tag: hdr.tag, next_beat: head_next_beat};
     end
-    p_count_d = p_count_q + STAMP_W'(tail_p_done)
-        + STAMP_W'(p_accept && head_fits && hdr.last);
+    p_count_d = p_count_q + STAMP_W'(tail_p_done) + STAMP_W'(p_accept && head_fits && hdr.last);
   end
 
   // ===========================================================================
@@ -653,7 +653,7 @@ module pyl_tl_rx_parser
       cpl_wr_q <= cpl_wr_q + CPL_PTR_W'(push_count);
       cpl_rd_q <= cpl_rd_q + CPL_PTR_W'(cpl_pop);
       cpl_used_q <= cpl_used_d;
-      p_received_q   <= (open_live && open_class_q == OPEN_P && tail_end) || (p_accept && head_fits);
+      p_received_q <= (open_live && open_class_q == OPEN_P && tail_end) || (p_accept && head_fits);
       np_received_q  <= (open_live && open_class_q == OPEN_NP && tail_end) || (np_accept && head_fits);
       cpl_received_q <= cpl_pop && cpl_beat_o.eop && !cpl_beat_o.abort;
       no_session_q <= killed || no_session;

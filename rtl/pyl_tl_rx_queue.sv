@@ -144,11 +144,11 @@ module pyl_tl_rx_queue
   localparam int unsigned START_TXN = 2;
   localparam int unsigned ROOM_W = 5;
 
-  ring_ptr_t        start_ring [STARTS];
-  meta_ptr_t        start_meta [STARTS];
-  ring_ptr_t        start_sum  [STARTS][BEAT_SLOTS+1];
-  logic [ROOM_W-1:0] start_room [STARTS];
-  logic             start_hdr_ok[STARTS];
+  ring_ptr_t              start_ring  [STARTS];
+  meta_ptr_t              start_meta  [STARTS];
+  ring_ptr_t              start_sum   [STARTS] [BEAT_SLOTS+1];
+  logic      [ROOM_W-1:0] start_room  [STARTS];
+  logic                   start_hdr_ok[STARTS];
 
   assign start_ring[START_WR]   = session_end_i ? ring_txn_q : ring_wr_q;
   assign start_ring[START_BASE] = session_end_i ? ring_txn_q : ring_base_q;
@@ -173,15 +173,15 @@ module pyl_tl_rx_queue
 
   // A new request that ends an incomplete write restarts from the last
   // transaction, and a dropped tail from the last message
-  logic [1:0] start_sel;
-  logic       txn_moves;
-  logic       ends_tail;
-  ring_ptr_t  ring_head;
-  ring_ptr_t  ring_end;
-  meta_ptr_t  meta_head;
-  meta_ptr_t  meta_end;
-  logic [SLOT_CNT_W-1:0] head_sum;
-  logic [1:0] write_rot;
+  logic      [           1:0] start_sel;
+  logic                       txn_moves;
+  logic                       ends_tail;
+  ring_ptr_t                  ring_head;
+  ring_ptr_t                  ring_end;
+  meta_ptr_t                  meta_head;
+  meta_ptr_t                  meta_end;
+  logic      [SLOT_CNT_W-1:0] head_sum;
+  logic      [           1:0] write_rot;
 
   assign txn_moves = tail_end_i && open_txn_end_q;
   assign ends_tail = tail_end_i || tail_drop_i || txn_drop_i;
@@ -189,10 +189,10 @@ module pyl_tl_rx_queue
                    : tail_drop_i ? 2'(START_BASE) : 2'(START_WR);
 
   assign ring_head = start_sum[start_sel][tail_count_i];
-  assign head_sum  = tail_count_i + head_count_i;
-  assign ring_end  = head_push_i ? start_sum[start_sel][head_sum] : ring_head;
+  assign head_sum = tail_count_i + head_count_i;
+  assign ring_end = head_push_i ? start_sum[start_sel][head_sum] : ring_head;
   assign meta_head = start_meta[start_sel];
-  assign meta_end  = start_meta[start_sel] + (META_W + 1)'(head_push_i);
+  assign meta_end = start_meta[start_sel] + (META_W + 1)'(head_push_i);
   assign write_rot = start_ring[start_sel].idx[1:0];
 
   always_comb begin
