@@ -62,54 +62,55 @@ module pyl_tl_rx
   // ===========================================================================
   // Nets
   // ===========================================================================
-  logic        [SLOT_CNT_W-1:0] p_wr_count;
-  logic        [SLOT_CNT_W-1:0] p_tail_count;
-  slot_t       [BEAT_SLOTS-1:0] p_wr_slots;
-  logic                         p_tail_end;
-  logic                         p_tail_drop;
-  logic                         p_txn_drop;
-  logic                         p_head_push;
-  logic                         p_head_end;
-  logic                         p_head_txn_end;
-  logic                         p_head_room;
-  logic        [  CREDIT_W-1:0] p_freed_hdr;
-  logic        [  CREDIT_W-1:0] p_freed_data;
-  logic        [ CAP_HDR_W-1:0] p_free_hdr;
-  logic        [CAP_DATA_W-1:0] p_free_data;
-  logic                         p_empty;
-  logic                         p_busy;
+  logic        [SLOT_CNT_W-1:0]      p_wr_count;
+  logic        [SLOT_CNT_W-1:0]      p_tail_count;
+  logic        [BEAT_SLOTS-1:0][1:0] p_wr_source;
+  logic                              p_tail_end;
+  logic                              p_tail_drop;
+  logic                              p_txn_drop;
+  logic                              p_head_push;
+  logic                              p_head_end;
+  logic                              p_head_txn_end;
+  logic                              p_head_room;
+  logic        [  CREDIT_W-1:0]      p_freed_hdr;
+  logic        [  CREDIT_W-1:0]      p_freed_data;
+  logic        [ CAP_HDR_W-1:0]      p_free_hdr;
+  logic        [CAP_DATA_W-1:0]      p_free_data;
+  logic                              p_empty;
+  logic                              p_busy;
 
-  logic        [SLOT_CNT_W-1:0] np_wr_count;
-  logic        [SLOT_CNT_W-1:0] np_tail_count;
-  slot_t       [BEAT_SLOTS-1:0] np_wr_slots;
-  logic                         np_tail_end;
-  logic                         np_tail_drop;
-  logic                         np_txn_drop;
-  logic                         np_head_push;
-  logic                         np_head_end;
-  logic                         np_head_txn_end;
-  logic                         np_head_room;
-  logic        [  CREDIT_W-1:0] np_freed_hdr;
-  logic        [  CREDIT_W-1:0] np_freed_data;
-  logic        [ CAP_HDR_W-1:0] np_free_hdr;
-  logic        [CAP_DATA_W-1:0] np_free_data;
-  logic                         np_empty;
-  logic                         np_busy;
+  logic        [SLOT_CNT_W-1:0]      np_wr_count;
+  logic        [SLOT_CNT_W-1:0]      np_tail_count;
+  logic        [BEAT_SLOTS-1:0][1:0] np_wr_source;
+  logic                              np_tail_end;
+  logic                              np_tail_drop;
+  logic                              np_txn_drop;
+  logic                              np_head_push;
+  logic                              np_head_end;
+  logic                              np_head_txn_end;
+  logic                              np_head_room;
+  logic        [  CREDIT_W-1:0]      np_freed_hdr;
+  logic        [  CREDIT_W-1:0]      np_freed_data;
+  logic        [ CAP_HDR_W-1:0]      np_free_hdr;
+  logic        [CAP_DATA_W-1:0]      np_free_data;
+  logic                              np_empty;
+  logic                              np_busy;
 
-  slot_t                        head_hdr;
-  logic        [           3:0] head_len_m1;
-  logic        [SLOT_CNT_W-1:0] head_count;
-  logic        [   STAMP_W-1:0] head_stamp;
-  logic                         init_valid;
-  init_hdr_t                    init_hdr;
-  logic                         credit_valid;
-  credit_hdr_t                  credit_hdr;
-  logic                         session_up;
-  logic                         receive_up;
-  logic                         session_end;
-  logic                         session_start;
-  logic                         parser_busy;
-  logic                         session_busy;
+  slot_t       [BEAT_SLOTS-1:0]      rx_slots;
+  slot_t                             head_hdr;
+  logic        [           3:0]      head_len_m1;
+  logic        [SLOT_CNT_W-1:0]      head_count;
+  logic        [   STAMP_W-1:0]      head_stamp;
+  logic                              init_valid;
+  init_hdr_t                         init_hdr;
+  logic                              credit_valid;
+  credit_hdr_t                       credit_hdr;
+  logic                              session_up;
+  logic                              receive_up;
+  logic                              session_end;
+  logic                              session_start;
+  logic                              parser_busy;
+  logic                              session_busy;
 
   // ===========================================================================
   // Parser
@@ -127,7 +128,7 @@ module pyl_tl_rx
       .session_end_i    (session_end),
       .p_wr_count_o     (p_wr_count),
       .p_tail_count_o   (p_tail_count),
-      .p_wr_slots_o     (p_wr_slots),
+      .p_wr_source_o    (p_wr_source),
       .p_tail_end_o     (p_tail_end),
       .p_tail_drop_o    (p_tail_drop),
       .p_txn_drop_o     (p_txn_drop),
@@ -137,7 +138,7 @@ module pyl_tl_rx
       .p_head_room_i    (p_head_room),
       .np_wr_count_o    (np_wr_count),
       .np_tail_count_o  (np_tail_count),
-      .np_wr_slots_o    (np_wr_slots),
+      .np_wr_source_o   (np_wr_source),
       .np_tail_end_o    (np_tail_end),
       .np_tail_drop_o   (np_tail_drop),
       .np_txn_drop_o    (np_txn_drop),
@@ -145,6 +146,7 @@ module pyl_tl_rx
       .np_head_end_o    (np_head_end),
       .np_head_txn_end_o(np_head_txn_end),
       .np_head_room_i   (np_head_room),
+      .rx_slots_o       (rx_slots),
       .head_hdr_o       (head_hdr),
       .head_len_m1_o    (head_len_m1),
       .head_count_o     (head_count),
@@ -178,7 +180,8 @@ module pyl_tl_rx
       .rst_ni        (rst_ni),
       .wr_count_i    (p_wr_count),
       .tail_count_i  (p_tail_count),
-      .wr_slots_i    (p_wr_slots),
+      .wr_source_i   (p_wr_source),
+      .rx_slots_i    (rx_slots),
       .tail_end_i    (p_tail_end),
       .tail_drop_i   (p_tail_drop),
       .txn_drop_i    (p_txn_drop),
@@ -212,7 +215,8 @@ module pyl_tl_rx
       .rst_ni        (rst_ni),
       .wr_count_i    (np_wr_count),
       .tail_count_i  (np_tail_count),
-      .wr_slots_i    (np_wr_slots),
+      .wr_source_i   (np_wr_source),
+      .rx_slots_i    (rx_slots),
       .tail_end_i    (np_tail_end),
       .tail_drop_i   (np_tail_drop),
       .txn_drop_i    (np_txn_drop),

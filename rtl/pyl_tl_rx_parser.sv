@@ -22,30 +22,31 @@ module pyl_tl_rx_parser
     input logic session_end_i,
 
     // P queue
-    output logic  [SLOT_CNT_W-1:0] p_wr_count_o,
-    output logic  [SLOT_CNT_W-1:0] p_tail_count_o,
-    output slot_t [BEAT_SLOTS-1:0] p_wr_slots_o,
-    output logic                   p_tail_end_o,
-    output logic                   p_tail_drop_o,
-    output logic                   p_txn_drop_o,
-    output logic                   p_head_push_o,
-    output logic                   p_head_end_o,
-    output logic                   p_head_txn_end_o,
-    input  logic                   p_head_room_i,
+    output logic [SLOT_CNT_W-1:0]      p_wr_count_o,
+    output logic [SLOT_CNT_W-1:0]      p_tail_count_o,
+    output logic [BEAT_SLOTS-1:0][1:0] p_wr_source_o,
+    output logic                       p_tail_end_o,
+    output logic                       p_tail_drop_o,
+    output logic                       p_txn_drop_o,
+    output logic                       p_head_push_o,
+    output logic                       p_head_end_o,
+    output logic                       p_head_txn_end_o,
+    input  logic                       p_head_room_i,
 
     // NP queue
-    output logic  [SLOT_CNT_W-1:0] np_wr_count_o,
-    output logic  [SLOT_CNT_W-1:0] np_tail_count_o,
-    output slot_t [BEAT_SLOTS-1:0] np_wr_slots_o,
-    output logic                   np_tail_end_o,
-    output logic                   np_tail_drop_o,
-    output logic                   np_txn_drop_o,
-    output logic                   np_head_push_o,
-    output logic                   np_head_end_o,
-    output logic                   np_head_txn_end_o,
-    input  logic                   np_head_room_i,
+    output logic [SLOT_CNT_W-1:0]      np_wr_count_o,
+    output logic [SLOT_CNT_W-1:0]      np_tail_count_o,
+    output logic [BEAT_SLOTS-1:0][1:0] np_wr_source_o,
+    output logic                       np_tail_end_o,
+    output logic                       np_tail_drop_o,
+    output logic                       np_txn_drop_o,
+    output logic                       np_head_push_o,
+    output logic                       np_head_end_o,
+    output logic                       np_head_txn_end_o,
+    input  logic                       np_head_room_i,
 
-    // Shared fields of a new message
+    // Slots of the beat, and shared fields of a new message
+    output slot_t [BEAT_SLOTS-1:0] rx_slots_o,
     output slot_t                  head_hdr_o,
     output logic  [           3:0] head_len_m1_o,
     output logic  [SLOT_CNT_W-1:0] head_count_o,
@@ -403,6 +404,7 @@ module pyl_tl_rx_parser
   assign accept = p_accept || np_accept || cpl_accept
       || (has_head && !malformed && (is_init || is_credit));
 
+  assign rx_slots_o = cur_slots;
   assign head_hdr_o = hdr_slot;
   assign head_len_m1_o = check.len;
   assign head_count_o = SLOT_CNT_W'(head_data);
@@ -424,18 +426,18 @@ module pyl_tl_rx_parser
   assign p_head_w = p_accept ? head_data : '0;
   assign np_head_w = np_accept ? head_data : '0;
 
-  function automatic slot_t [BEAT_SLOTS-1:0] gather(slot_t [BEAT_SLOTS-1:0] slots, pos_t from,
-                                                    pos_t tail_w, pos_t head_from);
+  // Beat slot of each written slot, the tail first. Only these two-bit
+  // selects pass through the queue's rotation, and the slots are muxed once.
+  function automatic logic [BEAT_SLOTS-1:0][1:0] gather(pos_t from, pos_t tail_w, pos_t head_from);
     for (int index = 0; index < BEAT_SLOTS; index++) begin
-      logic [1:0] source;
-      source = (pos_t'(index) < tail_w) ? 2'(from + pos_t'(index)) : 2'(head_from + pos_t'(index) - tail_w);
-      gather[index] = slots[source];
+      gather[index] = (pos_t'(index) < tail_w) ? 2'(from + pos_t'(index))
+          : 2'(head_from + pos_t'(index) - tail_w);
     end
   endfunction
 
   assign p_wr_count_o    = SLOT_CNT_W'(p_tail_w + p_head_w);
   assign p_tail_count_o  = SLOT_CNT_W'(p_tail_w);
-  assign p_wr_slots_o    = gather(cur_slots, cur_pos, p_tail_w, head_pos + 1'b1);
+  assign p_wr_source_o   = gather(cur_pos, p_tail_w, head_pos + 1'b1);
   assign p_tail_end_o    = open_live && open_class_q == OPEN_P && tail_end;
   assign p_tail_drop_o   = open_live && open_class_q == OPEN_P && (tail_cut || tail_abort);
   assign p_txn_drop_o    = p_txn_drop;
@@ -445,7 +447,7 @@ module pyl_tl_rx_parser
 
   assign np_wr_count_o    = SLOT_CNT_W'(np_tail_w + np_head_w);
   assign np_tail_count_o  = SLOT_CNT_W'(np_tail_w);
-  assign np_wr_slots_o    = gather(cur_slots, cur_pos, np_tail_w, head_pos + 1'b1);
+  assign np_wr_source_o   = gather(cur_pos, np_tail_w, head_pos + 1'b1);
   assign np_tail_end_o    = open_live && open_class_q == OPEN_NP && tail_end;
   assign np_tail_drop_o   = open_live && open_class_q == OPEN_NP && (tail_cut || tail_abort);
   assign np_txn_drop_o    = np_txn_drop;

@@ -14,21 +14,22 @@ module pyl_tl_rx_queue
     input logic rst_ni,
 
     // Data slots from the parser, tail of the open message first
-    input  logic  [SLOT_CNT_W-1:0] wr_count_i,
-    input  logic  [SLOT_CNT_W-1:0] tail_count_i,
-    input  slot_t [BEAT_SLOTS-1:0] wr_slots_i,
-    input  logic                   tail_end_i,
-    input  logic                   tail_drop_i,
-    input  logic                   txn_drop_i,
-    input  logic                   head_push_i,
-    input  slot_t                  head_hdr_i,
-    input  logic                   head_end_i,
-    input  logic  [           3:0] head_len_m1_i,
-    input  logic  [SLOT_CNT_W-1:0] head_count_i,
-    input  logic                   head_txn_end_i,
-    input  logic  [   STAMP_W-1:0] head_stamp_i,
-    output logic                   head_room_o,
-    input  logic                   session_end_i,
+    input  logic  [SLOT_CNT_W-1:0]      wr_count_i,
+    input  logic  [SLOT_CNT_W-1:0]      tail_count_i,
+    input  logic  [BEAT_SLOTS-1:0][1:0] wr_source_i,
+    input  slot_t [BEAT_SLOTS-1:0]      rx_slots_i,
+    input  logic                        tail_end_i,
+    input  logic                        tail_drop_i,
+    input  logic                        txn_drop_i,
+    input  logic                        head_push_i,
+    input  slot_t                       head_hdr_i,
+    input  logic                        head_end_i,
+    input  logic  [           3:0]      head_len_m1_i,
+    input  logic  [SLOT_CNT_W-1:0]      head_count_i,
+    input  logic                        head_txn_end_i,
+    input  logic  [   STAMP_W-1:0]      head_stamp_i,
+    output logic                        head_room_o,
+    input  logic                        session_end_i,
 
     // Messages to the completer
     output logic      valid_o,
@@ -255,7 +256,7 @@ module pyl_tl_rx_queue
     assign index = 2'(bank) - write_rot;
     assign bank_we[bank] = head_push_i ? SLOT_CNT_W'(index) < head_sum : SLOT_CNT_W'(index) < tail_count_i;
     assign bank_waddr[bank] = start_row[start_sel];
-    assign bank_wdata[bank] = wr_slots_i[index];
+    assign bank_wdata[bank] = rx_slots_i[wr_source_i[index]];
     assign bank_raddr[bank] = bank_row(ring_rd_q.idx, 2'(bank));
 
     pyl_ram_1r1w #(
