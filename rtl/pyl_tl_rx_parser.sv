@@ -347,6 +347,7 @@ module pyl_tl_rx_parser
   logic np_accept;
   logic cpl_accept;
   logic [4:0] head_next_beat;
+  logic [STAMP_W-1:0] p_count_tail;
 
   assign hdr_slot = cur_slots[head_pos[1:0]];
   assign hdr = hdr_common_t'(hdr_slot[$bits(hdr_common_t)-1:0]);
@@ -408,7 +409,7 @@ module pyl_tl_rx_parser
   assign head_hdr_o = hdr_slot;
   assign head_len_m1_o = check.len;
   assign head_count_o = SLOT_CNT_W'(head_data);
-  assign head_stamp_o = p_count_q + STAMP_W'(tail_p_done);
+  assign head_stamp_o = p_count_tail;
 
   // ===========================================================================
   // Queue writes
@@ -587,8 +588,11 @@ module pyl_tl_rx_parser
     if (np_accept && head_fits && (is_np_wr || is_np_data)) begin
       np_write_d = '{valid: !hdr.last, tag: hdr.tag, next_beat: head_next_beat};
     end
-    p_count_d = p_count_q + STAMP_W'(tail_p_done) + STAMP_W'(p_accept && head_fits && hdr.last);
   end
+
+  // The accept of a posted head comes late, so it picks a sum made ahead
+  assign p_count_tail = tail_p_done ? p_count_q + 1'b1 : p_count_q;
+  assign p_count_d    = (p_accept && head_fits && hdr.last) ? p_count_tail + 1'b1 : p_count_tail;
 
   // ===========================================================================
   // Beat hold and ready
