@@ -408,7 +408,6 @@ module pyl_tl_rx_parser
   assign rx_slots_o = cur_slots;
   assign head_hdr_o = hdr_slot;
   assign head_len_m1_o = check.len;
-  assign head_count_o = SLOT_CNT_W'(head_data);
   assign head_stamp_o = p_count_tail;
 
   // ===========================================================================
@@ -419,6 +418,7 @@ module pyl_tl_rx_parser
   pos_t head_data;
 
   assign head_data = head_fits ? pos_t'(check.len) : head_slots - 1'b1;
+  assign head_count_o = SLOT_CNT_W'(head_data);
 
   assign p_tail_w = (open_live && open_class_q == OPEN_P && (tail_end || tail_cont) && !p_txn_drop)
       ? tail_take : '0;
