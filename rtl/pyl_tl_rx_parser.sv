@@ -157,13 +157,14 @@ module pyl_tl_rx_parser
     end
   end
 
-  // The ready is low while a beat is held, so the hold flag alone steers the
-  // beat muxes and the port valid only qualifies them
+  // The ready is low while a beat is held, so the registered ready alone
+  // steers the beat muxes and the port valid only qualifies them. The hold
+  // flag stays off these wide muxes because it also drives busy_o.
   assign cur_valid = fresh || hold_valid_q;
-  assign cur_slots = hold_valid_q ? hold_slots_q : rx_axis_tdata_i;
-  assign cur_start = hold_valid_q ? hold_start_q : rx_axis_tuser_i[BEAT_SLOTS-1:0] & port_kept;
-  assign cur_kept  = hold_valid_q ? hold_kept_q : port_kept_count;
-  assign cur_pos   = hold_valid_q ? hold_pos_q : '0;
+  assign cur_slots = tready_q ? rx_axis_tdata_i : hold_slots_q;
+  assign cur_start = tready_q ? rx_axis_tuser_i[BEAT_SLOTS-1:0] & port_kept : hold_start_q;
+  assign cur_kept  = tready_q ? port_kept_count : hold_kept_q;
+  assign cur_pos   = tready_q ? '0 : hold_pos_q;
   assign cur_abort = fresh && rx_axis_tuser_i[AXIS_ABORT_BIT];
 
   // First start at or after the position, and the start after it
