@@ -134,7 +134,7 @@ def main():
                         print(f"XFAIL {key}: build failed ({known[key]})")
                     else:
                         failed += 1
-                        print(f"FAIL  {key}: build failed, see {log.relative_to(ROOT)}")
+                        print(f"FAIL  {key}: build failed, see {os.path.relpath(log, ROOT)}")
                 continue
             jobs_run = {pool.submit(run, bench, build_root / bench.name / "obj", n, a, args.timeout,
                                     args.coverage): n
@@ -157,7 +157,7 @@ def main():
                     print(f"XFAIL {key}: {reason} ({known[key]})")
                 else:
                     failed += 1
-                    print(f"FAIL  {key}: {reason}, see {log.relative_to(ROOT)}")
+                    print(f"FAIL  {key}: {reason}, see {os.path.relpath(log, ROOT)}")
 
     if only and passed + failed + expected == 0:
         print("no test matched " + ",".join(sorted(only)))
