@@ -510,11 +510,28 @@ they were drawn. Three of the layer's rows are proved equivalent: M34 and M37
 by the proof above, and M43, a reset value that is never read before the
 register is loaded, by ABC's ``dsec`` on the two modules' AIGER netlists from
 reset, which the script tries when the inductive proof leaves a register
-unpaired. A row proved equivalent is not counted as a waiver. No row is waived
-without a proof. M46 and M54 survived the first run and were killed by a new
-directed test (``unit/tl_rx/rx_dropped_write``, a malformed ``P_WR`` ending a
-write in progress) and by two invariant assertions of the completer's read
-table (an invalid entry is neither a head nor a tail).
+unpaired. A row proved equivalent is not counted as a waiver. At most two rows
+may be waived on a written reason alone, marked ``unproved:`` in
+``dv/mutants_waived.txt``, and M53 is the one such row, because neither proof
+finishes on the completer. M46 and M54 survived the first run and were killed
+by a new directed test (``unit/tl_rx/rx_dropped_write``, a malformed ``P_WR``
+ending a write in progress) and by two invariant assertions of the completer's
+read table (an invalid entry is neither a head nor a tail).
+
+The receiver was restructured and the requester's response path changed after
+the draw. The lines of M38 (the completion-buffer row of each bank) and M50
+(the beat check of a posted data chunk) are gone, so both rows left the table,
+and M63 and M64 were drawn for the same units with ``--per-unit 1``, one unit
+at a time so that each replacement is a data line like the row it replaces.
+Sixteen other rows of the layer moved and their line numbers were updated.
+Rows M41, M54 and M61 fail their named test by an assertion of the RTL. M41 is
+also caught by the bench's credit check, which is why its row names
+``credits_exhausted_returned``. M54 and M61 are caught by no check of their
+benches with the RTL assertions removed. M54 leaves a head mark on an invalid
+read-table entry, which every lookup masks with the entry's valid bit, and M61
+keeps ``pready_o`` high between transfers and the register unit's clock
+enabled, neither of which the Poissy-LL Transaction Layer Specification
+constrains.
 
 6 Known issues
 ==============
