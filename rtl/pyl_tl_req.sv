@@ -89,7 +89,6 @@ module pyl_tl_req
   tag_info_t                      alloc_info;
   logic                           append_valid;
   tag_t                           append_tag;
-  logic                           append_sent;
   logic                           np_idle;
 
   tag_t                           lk_tag;
@@ -236,7 +235,6 @@ module pyl_tl_req
       .alloc_info_o  (alloc_info),
       .append_valid_o(append_valid),
       .append_tag_o  (append_tag),
-      .append_sent_o (append_sent),
       .local_valid_o (np_local_valid),
       .local_ready_i (np_local_ready),
       .local_o       (np_local),
@@ -266,7 +264,6 @@ module pyl_tl_req
       .alloc_info_i    (alloc_info),
       .append_valid_i  (append_valid),
       .append_tag_i    (append_tag),
-      .append_sent_i   (append_sent),
       .np_idle_i       (np_idle),
       .lk_tag_i        (lk_tag),
       .lk_state_o      (lk_state),

@@ -43,7 +43,6 @@ module pyl_tl_req_np
     output tag_info_t                   alloc_info_o,
     output logic                        append_valid_o,
     output tag_t                        append_tag_o,
-    output logic                        append_sent_o,
 
     // Write burst answered locally
     output logic   local_valid_o,
@@ -72,7 +71,6 @@ module pyl_tl_req_np
   logic drop_d, drop_q;
   logic msg_drop_d, msg_drop_q;
   logic burst_open_d, burst_open_q;
-  logic carry_d, carry_q;
   logic prefer_wr_d, prefer_wr_q;
 
   // ===========================================================================
@@ -127,7 +125,7 @@ module pyl_tl_req_np
   logic pick_wr;
 
   assign wr_start = !lock_q && wr_offer_msg_i.first_msg;
-  assign wr_drop = !carry_q && (drop_q || !session_up_i);
+  assign wr_drop = drop_q || !session_up_i;
 
   assign room_slots_o = rd_slots_i;
   assign rd_can = rd_valid_i && session_up_i && !lock_q && port_free && tag_avail_i && room_ok_i;
@@ -171,7 +169,6 @@ module pyl_tl_req_np
     drop_d        = drop_q;
     msg_drop_d    = msg_drop_q;
     burst_open_d  = burst_open_q;
-    carry_d       = carry_q;
     prefer_wr_d   = prefer_wr_q;
     alloc_valid_o = 1'b0;
     alloc_read_o  = 1'b0;
@@ -179,10 +176,6 @@ module pyl_tl_req_np
 
     if (out_valid_q && np_ready_i) begin
       out_valid_d = 1'b0;
-    end
-
-    if (wr_gone && wr_i.msg.last_msg) begin
-      carry_d = 1'b0;
     end
 
     if (rd_ready_o) begin
@@ -230,16 +223,9 @@ module pyl_tl_req_np
 
     // Session end. The rest of an open burst is dropped. A message already
     // shown on the port stays there until it is taken, and the transmitter
-    // keeps what it takes after the end for the next session. If that message
-    // opens its transaction, the rest of the transaction follows it, so the
-    // peer never sees part of one.
-    if (session_end_i) begin
-      if (burst_open_q) begin
-        drop_d = 1'b1;
-      end
-      if (wr_show && wr_i.beat.sop && wr_i.msg.first_msg && !np_ready_i) begin
-        carry_d = 1'b1;
-      end
+    // drops it, because a request waiting at the end counts as not sent.
+    if (session_end_i && burst_open_q) begin
+      drop_d = 1'b1;
     end
   end
 
@@ -251,7 +237,6 @@ module pyl_tl_req_np
   assign wr_append      = wr_valid_i && wr_ready_o && wr_final && lock_tagged_q;
   assign append_valid_o = rd_append || wr_append;
   assign append_tag_o   = rd_append ? out_tag_q : lock_tag_q;
-  assign append_sent_o  = rd_append || carry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,7 +248,6 @@ module pyl_tl_req_np
       drop_q        <= 1'b0;
       msg_drop_q    <= 1'b0;
       burst_open_q  <= 1'b0;
-      carry_q       <= 1'b0;
       prefer_wr_q   <= 1'b0;
     end else begin
       out_valid_q   <= out_valid_d;
@@ -274,7 +258,6 @@ module pyl_tl_req_np
       drop_q        <= drop_d;
       msg_drop_q    <= msg_drop_d;
       burst_open_q  <= burst_open_d;
-      carry_q       <= carry_d;
       prefer_wr_q   <= prefer_wr_d;
     end
   end
@@ -287,7 +270,7 @@ module pyl_tl_req_np
   assign np_valid_o = out_valid_q || wr_show;
   assign np_beat_o  = out_valid_q ? out_beat_q : wr_beat;
   assign idle_o     = !np_valid_o;
-  assign busy_o     = out_valid_q || lock_q || drop_q || burst_open_q || carry_q;
+  assign busy_o     = out_valid_q || lock_q || drop_q || burst_open_q;
 
   // ===========================================================================
   // Assertions
@@ -305,7 +288,7 @@ module pyl_tl_req_np
   `PYL_COVER(c_read_write_meet, rd_can && wr_start_can)
   `PYL_COVER(c_read_after_write, rd_ready_o && wr_gone)
   `PYL_COVER(c_read_held_at_end, session_end_i && out_valid_q && !np_ready_i)
-  `PYL_COVER(c_write_carried, session_end_i && carry_d)
+  `PYL_COVER(c_write_held_at_end, session_end_i && wr_show && !np_ready_i)
   `PYL_COVER(c_burst_cut, session_end_i && burst_open_q)
 
 endmodule

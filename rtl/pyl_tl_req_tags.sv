@@ -23,7 +23,6 @@ module pyl_tl_req_tags
     input  tag_info_t                   alloc_info_i,
     input  logic                        append_valid_i,
     input  tag_t                        append_tag_i,
-    input  logic                        append_sent_i,
     input  logic                        np_idle_i,
 
     // Lookup and updates, from the completion intake
@@ -108,7 +107,6 @@ module pyl_tl_req_tags
   logic [TAGS-1:0] queued_d, queued_q;
   logic [TAGS-1:0] r_done_d, r_done_q;
   logic [TAGS-1:0] ended_d, ended_q;
-  logic [TAGS-1:0] stale_d, stale_q;
   logic [TAGS-1:0] free_vec;
 
   always_comb begin
@@ -412,7 +410,6 @@ module pyl_tl_req_tags
     queued_d   = queued_q;
     r_done_d   = r_done_q;
     ended_d    = ended_q;
-    stale_d    = stale_q;
     chunk_mask = ((32'd1 << {up_nbeats_i, 1'b0}) - 32'd1) << {up_beat_i, 1'b0};
     chunk_resp = 32'(up_resp_i) << {up_beat_i, 1'b0};
 
@@ -426,12 +423,6 @@ module pyl_tl_req_tags
           ended_d[t] = 1'b1;
         end
       end
-    end
-
-    // A request taken by the transmitter only after the end is sent in the
-    // next session, so its tag waits for that completion.
-    if (append_valid_i && append_sent_i && ended_q[append_tag_i]) begin
-      stale_d[append_tag_i] = 1'b1;
     end
 
     if (up_valid_i) begin
@@ -451,7 +442,7 @@ module pyl_tl_req_tags
       state_d[head_q]    = TAG_RETIRED;
       answered_d[head_q] = 1'b1;
       queued_d[head_q]   = 1'b1;
-      if ((!session_up_i || ended_q[head_q]) && !stale_d[head_q]) begin
+      if (!session_up_i || ended_q[head_q]) begin
         rx_done_d[head_q] = 1'b1;
       end
     end
@@ -475,7 +466,6 @@ module pyl_tl_req_tags
       queued_d[tag_next_o]   = 1'b0;
       r_done_d[tag_next_o]   = 1'b0;
       ended_d[tag_next_o]    = 1'b0;
-      stale_d[tag_next_o]    = 1'b0;
     end
   end
 
@@ -486,7 +476,6 @@ module pyl_tl_req_tags
       queued_q   <= '0;
       r_done_q   <= '0;
       ended_q    <= '0;
-      stale_q    <= '0;
       for (int t = 0; t < TAGS; t++) begin
         state_q[t]    <= TAG_FREE;
         received_q[t] <= '0;
@@ -498,7 +487,6 @@ module pyl_tl_req_tags
       queued_q   <= queued_d;
       r_done_q   <= r_done_d;
       ended_q    <= ended_d;
-      stale_q    <= stale_d;
       state_q    <= state_d;
       received_q <= received_d;
       resp_q     <= resp_d;
@@ -571,9 +559,7 @@ module pyl_tl_req_tags
   `PYL_ASSERT(a_release_order, rs_done_i |-> state_q[rs_done_tag_i] != TAG_FREE)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {tag_avail_o, room_ok_o, arr_valid_o, busy_o})
   `PYL_COVER(c_timeout, retire && session_up_i)
-  `PYL_ASSERT(a_stale_ended, stale_q[head_q] |-> ended_q[head_q])
   `PYL_COVER(c_ended_retire, retire && session_up_i && ended_q[head_q])
-  `PYL_COVER(c_stale_retire, retire && stale_q[head_q])
   `PYL_COVER(c_tags_exhausted, !tag_avail_o)
   `PYL_COVER(c_room_short, !room_ok_o && res_count_q != '0)
 

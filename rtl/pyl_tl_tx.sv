@@ -100,7 +100,10 @@ module pyl_tl_tx
   // Queues
   // ===========================================================================
   // P keeps its entries at a session end but drops the rest of a transaction
-  // that has started. NP drops everything, CPL every whole message.
+  // that has started. NP drops everything, CPL every whole message, and both
+  // also drop the message offered to them at the end, however late it is
+  // taken. CPL keeps what it takes after that, because the peer's requests are
+  // served from its init on, before the session is up.
   localparam bit [CLASSES-1:0] DROP_ALL = 3'b110;
   localparam bit [CLASSES-1:0] DROP_DATA = 3'b011;
   localparam logic [CLASSES-1:0][3:0] DATA_TYPE = {MSG_CPL_RD, MSG_NP_DATA, MSG_P_DATA};

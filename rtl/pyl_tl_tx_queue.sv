@@ -96,6 +96,7 @@ module pyl_tl_tx_queue
   logic [MSG_CNT_W-1:0] pop_count_d, pop_count_q;
   logic [MSG_CNT_W-1:0] drop_count_d, drop_count_q;
   logic drop_data_d, drop_data_q;
+  logic offered_d, offered_q;
 
   logic                    accept;
   logic                    push;
@@ -335,11 +336,25 @@ module pyl_tl_tx_queue
 
   assign pop_count_d = pop_count_q + MSG_CNT_W'(pop);
 
+  // A message offered but not taken at the end belongs to the ended session
+  // however late it is taken, even after the next session is up, so it joins
+  // the messages counted out when its first beat is taken.
+  logic late_drop;
+
   always_comb begin
-    drop_count_d = drop_count_q;
+    offered_d = offered_q && !accept;
+    if (session_end_i) begin
+      offered_d = DROP_ALL && valid_i && beat_i.sop && !ready_q;
+    end
+  end
+
+  assign late_drop = offered_q && accept;
+
+  always_comb begin
+    drop_count_d = drop_count_q + MSG_CNT_W'(late_drop);
     drop_data_d  = drop_data_q;
     if (drop && drop_count_q != '0) begin
-      drop_count_d = drop_count_q - MSG_CNT_W'(1);
+      drop_count_d = drop_count_q + MSG_CNT_W'(late_drop) - MSG_CNT_W'(1);
     end else if (drop_ready && drop_data_q && (!head_q.control.data || head_q.control.last)) begin
       drop_data_d = 1'b0;
     end
@@ -438,6 +453,7 @@ module pyl_tl_tx_queue
       pop_count_q    <= '0;
       drop_count_q   <= '0;
       drop_data_q    <= 1'b0;
+      offered_q      <= 1'b0;
       forward_q      <= '0;
     end else begin
       wr_ptr_q       <= wr_ptr_d;
@@ -456,6 +472,7 @@ module pyl_tl_tx_queue
       pop_count_q    <= pop_count_d;
       drop_count_q   <= drop_count_d;
       drop_data_q    <= drop_data_d;
+      offered_q      <= offered_d;
       forward_q      <= forward_d;
     end
   end
@@ -519,9 +536,13 @@ module pyl_tl_tx_queue
   `PYL_ASSERT(a_used_range, (wr_ptr_q - rd_ptr_q) <= PTR_W'(DATA_DEPTH))
   `PYL_ASSERT(a_hdr_range, hdr_count_q <= HDR_CNT_W'(HDR_DEPTH))
   `PYL_ASSERT(a_no_drop_on_start, !(start_i && drop))
+  `PYL_ASSERT(a_offered_held, offered_q |-> valid_i && beat_i.sop)
+  `PYL_ASSERT(a_drop_count_range, drop_count_q <= sop_count_q - pop_count_q)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {ready_o, head_valid_o, dropped_o})
   `PYL_COVER(c_forward, |forward_q)
   `PYL_COVER(c_drop, drop)
+  `PYL_COVER(c_late_drop, late_drop)
+  `PYL_COVER(c_offered_taken_late, late_drop && drop_count_q == '0)
   `PYL_COVER(c_header_after_tail, start_i && tail_q != '0)
   `PYL_COVER(c_five_slot_push, accept && beat_i.sop && beat_i.count == SLOT_CNT_W'(BEAT_SLOTS))
 
