@@ -52,6 +52,8 @@ module tb_tl_req;
   int    cut_write;
   int    cut_len;
   int    cut_txn;
+  int    cut_hold;
+  int    cut_late_cpl;
   int    errors;
 
   initial begin
@@ -81,6 +83,8 @@ module tb_tl_req;
     if (!$value$plusargs("cut_write=%d", cut_write)) cut_write = 0;
     if (!$value$plusargs("cut_len=%d", cut_len)) cut_len = 255;
     if (!$value$plusargs("cut_txn=%d", cut_txn)) cut_txn = 0;
+    if (!$value$plusargs("cut_hold=%d", cut_hold)) cut_hold = 0;
+    if (!$value$plusargs("cut_late_cpl=%d", cut_late_cpl)) cut_late_cpl = 0;
     void'($urandom(seed));
     errors = 0;
   end
@@ -695,6 +699,10 @@ module tb_tl_req;
   endtask
 
   bit     np_free_down;
+  bit     np_offered_at_end;
+  bit     np_void;
+  int     np_ends;
+  int     void_tag;
   longint np_first_at;
   longint np_eop_at;
   longint p_first_at;
@@ -719,12 +727,14 @@ module tb_tl_req;
       np_acc.delete();
       np_wr_txn = -1;
       np_free_down = 0;
+      np_offered_at_end = 0;
     end else begin
-      // Only the rest of a write transaction carried over a session end may
-      // follow while the session is down
-      if (np_valid && np_beat.sop && np_acc.size() == 0 && np_free_down
-          && np_beat.hdr[7:4] != 4'h5) begin
+      if (np_valid && np_beat.sop && np_acc.size() == 0 && np_free_down) begin
         fail("NP request loaded while the session is down");
+      end
+      if (session_end) begin
+        np_ends++;
+        np_offered_at_end = np_valid && np_beat.sop && !np_ready;
       end
       np_free_down = !session_up && (!np_valid || (np_ready && np_beat.eop));
       if (np_valid && np_first_at < 0) np_first_at = longint'(cycle);
@@ -755,7 +765,14 @@ module tb_tl_req;
       end
       if (np_valid && np_ready) begin
         if (np_beat.sop != (np_acc.size() == 0)) fail("NP sop out of place");
-        if (np_beat.sop) np_epoch = drops_done;
+        // The transmitter drops the NP messages it took by the session end,
+        // the one offered to it at the end, and any it takes while down
+        if (np_beat.sop) begin
+          np_epoch = np_ends;
+          np_void = np_offered_at_end || !session_up;
+          np_offered_at_end = 0;
+          if (np_void) void_tag = int'(np_beat.hdr[15:8]);
+        end
         if (np_beat.sop) begin
           watch_msg   = int'(np_beat.hdr[31:16]) == watch_id;
           watch_final = np_beat.hdr[7:4] == 4'h6 || np_beat.hdr[41];
@@ -777,9 +794,7 @@ module tb_tl_req;
         for (int s = 0; s < int'(np_beat.count); s++) np_acc.push_back(np_beat.slots[s]);
         if (np_beat.eop) begin
           if (np_wr_txn >= 0 && np_acc[0][7:4] == 4'h6) fail("read between chunks of a write");
-          // The transmitter drops the NP messages it holds at a session end
-          // and keeps those it takes after it for the next session
-          if (np_epoch == drops_done) take_np_message(np_acc);
+          if (np_epoch == np_ends && !np_void) take_np_message(np_acc);
           np_acc.delete();
         end
       end
@@ -1315,15 +1330,19 @@ module tb_tl_req;
   endtask
 
   // Transactions 0 to cut_txn - 1 of the burst leave, transaction cut_txn
-  // waits at the NP port, and the session ends. The waiting transaction stays
-  // on the port and is carried whole, no later transaction of the burst is
-  // ever sent, every beat or the B carries SLVERR, and requests made in the
-  // first cycle of the next session are carried.
+  // waits at the NP port, and the session ends. The waiting transaction counts
+  // as not sent, so neither it nor any later transaction of the burst reaches
+  // the far side, every beat or the B carries SLVERR, and requests made in the
+  // first cycle of the next session are carried. With cut_hold the port stays
+  // stopped for that many cycles of the next session, and those requests use
+  // the ID of the cut burst. With cut_late_cpl a completion carrying the tag
+  // of the waiting transaction arrives once all is answered, and is counted.
   task automatic burst_cut();
     int bi;
     int ntxn;
     int rd_next;
     int wr_next;
+    int next_id;
     watch_id   = 9;
     watch_stop = cut_txn;
     hold_cpl   = 1;
@@ -1340,22 +1359,28 @@ module tb_tl_req;
     repeat (3) @(posedge clk);
 
     // Both requests are valid in the first cycle of the new session
+    next_id = (cut_hold > 0) ? watch_id : 10;
     latency_mode = 1;
     @(negedge clk);
-    make_read(10, 64'h50000, 3, 4);
+    make_read(next_id, 64'h50000, 3, 4);
     rd_next = bursts.size() - 1;
     make_simple(1, 64'h60000, 6, 0, '1);
-    bursts[$].id = 10;
+    bursts[$].id = next_id;
     wr_next = bursts.size() - 1;
     @(posedge clk);
-    session_up   <= 1'b1;
+    session_up <= 1'b1;
+    repeat (cut_hold) @(posedge clk);
     np_ready_pct = 100;
     @(posedge clk);
     hold_cpl = 0;
     wait_drained(50000);
 
-    if (watch_late != ((cut_write != 0) ? (txns[bursts[bi].first_txn+cut_txn].axlen + 8) / 8 : 1))
-      fail($sformatf("%0d messages of the cut burst sent after the session end", watch_late));
+    // Only the message waiting at the end may leave the port afterwards, and
+    // the transmitter drops it. Requests of the next session under the same ID
+    // count here too.
+    if (watch_late > ((next_id == watch_id) ? 3 : 1))
+      fail($sformatf("%0d messages of the cut burst left the port after the session end",
+                     watch_late));
     if (!bursts[bi].done) fail("cut burst not answered");
     if (cut_write != 0 && bursts[bi].bresp != 2)
       fail($sformatf("cut write answered %0d, expected SLVERR", bursts[bi].bresp));
@@ -1364,9 +1389,7 @@ module tb_tl_req;
     for (int k = 0; k < ntxn; k++) begin
       if (k < cut_txn && !txns[bursts[bi].first_txn+k].sent)
         fail($sformatf("transaction %0d of the cut burst was not sent", k));
-      if (k == cut_txn && !txns[bursts[bi].first_txn+k].sent)
-        fail($sformatf("transaction %0d of the cut burst, waiting at the end, was dropped", k));
-      if (k > cut_txn && txns[bursts[bi].first_txn+k].sent)
+      if (k >= cut_txn && txns[bursts[bi].first_txn+k].sent)
         fail($sformatf("transaction %0d of the cut burst was sent", k));
     end
     for (int i = exp_npw.size() - 1; i >= 0; i--)
@@ -1376,6 +1399,14 @@ module tb_tl_req;
       fail("request of the first cycle of the session answered locally");
     if (!txns[bursts[rd_next].first_txn].sent || !txns[bursts[wr_next].first_txn].sent)
       fail("request of the first cycle of the session not sent");
+    if (tags_used != 0) fail($sformatf("%0d tags held after the cut", tags_used));
+
+    if (cut_late_cpl != 0) begin
+      if (void_tag < 0) fail("no message was dropped at the session end");
+      else if (cut_write != 0) inject(make_header(0, 4'h8, void_tag, watch_id, 0, 0, 1, 0, 0, 0), 0, 1);
+      else inject(make_header(1, 4'h9, void_tag, watch_id, 0, 1, 1, 0, 0, 0), 1, 1);
+      if (tags_used != 0) fail($sformatf("%0d tags held after the late completion", tags_used));
+    end
   endtask
 
   // ===========================================================================
@@ -1472,6 +1503,9 @@ module tb_tl_req;
     answered_bursts = 0;
     releasing = 0;
     drops_done = 0;
+    np_ends = 0;
+    np_void = 0;
+    void_tag = -1;
     np_first_at = 0;
     np_eop_at = 0;
     p_first_at = 0;
