@@ -177,6 +177,7 @@ module tb_tl_tx;
   int                            p_eops;
   bit                            txn_first_started  [int];
   bit                            txn_cut            [int];
+  bit                            offered_at_end     [CLASSES];
   int                            wait_count         [CLASSES];
   longint                        sent_count         [CLASSES];
 
@@ -236,6 +237,8 @@ module tb_tl_tx;
   longint                        push_first_cycle;
   longint                        push_80_cycle;
   int                            tails_cut          [CLASSES];
+  int                            offered_late       [CLASSES];
+  int                            offered_up         [CLASSES];
   int                            latency_max;
   int                            latency_min;
   int                            latency_count;
@@ -356,7 +359,11 @@ module tb_tl_tx;
     for (int cls = 0; cls < CLASSES; cls++) begin
       if (!rst_n) begin
         q_valid[cls] <= 1'b0;
+        offered_at_end[cls] = 1'b0;
       end else begin
+        if (session_end && cls != CLASS_P) begin
+          offered_at_end[cls] = q_valid[cls] && q_beat[cls].sop && !q_ready[cls];
+        end
         if (q_valid[cls] && q_ready[cls]) begin
           model_accept(cls, q_beat[cls]);
           drv_beat[cls]++;
@@ -413,6 +420,15 @@ module tb_tl_tx;
       // whichever of the two blocks at this edge runs first
       if (session_end && cls != CLASS_P) begin
         msg.drop = 1'b1;
+        if (cls == CLASS_NP) txn_cut[msg.txn] = 1'b1;
+      end
+
+      // So does an NP or CPL message offered at the end and taken later
+      if (offered_at_end[cls]) begin
+        msg.drop = 1'b1;
+        offered_at_end[cls] = 1'b0;
+        offered_late[cls]++;
+        if (session_up) offered_up[cls]++;
         if (cls == CLASS_NP) txn_cut[msg.txn] = 1'b1;
       end
     end
@@ -1169,6 +1185,8 @@ module tb_tl_tx;
     push_beats          = 0;
     push_slots          = 0;
     tails_cut           = '{default: 0};
+    offered_late        = '{default: 0};
+    offered_up          = '{default: 0};
     fill_data           = '{default: 0};
     fill_headers        = '{default: 0};
     u_watchdog.set_limit(400000);
@@ -1194,6 +1212,7 @@ module tb_tl_tx;
       "init", "init_session_wake":  run_init();
       "session_end":                run_session_end();
       "session_end_tail":           run_session_end_tail();
+      "session_end_offered":        run_session_end_offered();
       "rate_p_nine_slot":           run_rate();
       "reset_midtraffic":           run_reset();
       "fill_drain":                 run_fill_drain();
@@ -1449,6 +1468,41 @@ module tb_tl_tx;
     for (int cls = 0; cls < CLASSES; cls++) begin
       if (tails_cut[cls] == 0) fail($sformatf("no class %0d message cut in push", cls));
     end
+  endtask
+
+  // Every queue fills with tx_axis stopped, so that the next message of each
+  // class waits on its input at the session end. The NP and CPL messages
+  // waiting there are dropped when they are taken, and every message taken
+  // after them is kept. Even rounds stay down for a while, odd rounds start
+  // the next session at once.
+  task automatic run_session_end_offered();
+    for (int round = 0; round < 8; round++) begin
+      bring_up(big_cap());
+      ready_pct = 0;
+      push_pct  = 100;
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        repeat (20) to_push[cls].push_back(one_msg(cls));
+      end
+      tick(range(60, 100));
+      end_session();
+      if (round % 2 == 0) begin
+        ready_pct = 100;
+        tick(range(30, 60));
+        bring_up(big_cap());
+      end else begin
+        ready_pct = 100;
+        bring_up(big_cap());
+      end
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        repeat (4) to_push[cls].push_back(one_msg(cls));
+      end
+      wait_drained(4000);
+    end
+    $display("MEASURE session_end_offered dropped late NP %0d (%0d in the next session) CPL %0d (%0d)",
+             offered_late[CLASS_NP], offered_up[CLASS_NP], offered_late[CLASS_CPL],
+             offered_up[CLASS_CPL]);
+    if (offered_late[CLASS_NP] == 0 || offered_late[CLASS_CPL] == 0)
+      fail("no NP or CPL message was waiting at a session end");
   endtask
 
   // Nine-slot posted writes pushed back to back in two beats each, with
