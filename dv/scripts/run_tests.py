@@ -157,7 +157,7 @@ def main():
                     print(f"XFAIL {key}: {reason} ({known[key]})")
                 else:
                     failed += 1
-                    print(f"FAIL  {key}: {reason}, see {log.relative_to(ROOT)}")
+                    print(f"FAIL  {key}: {reason}, see {os.path.relpath(log, ROOT)}")
 
     if only and passed + failed + expected == 0:
         print("no test matched " + ",".join(sorted(only)))
