@@ -720,7 +720,10 @@ package pyl_tb_tl_pkg;
     end
   endfunction
 
-  // The parts sent by the end of the grace cycles are final
+  // The parts sent by the end of the grace cycles are final. A burst with no
+  // part sent may not have taken a tag at the end, and is then carried if the
+  // next session is up when it reaches the head of the requester, so it may
+  // still be sent whole or be answered locally.
   function automatic void settle_cuts(int unsigned side);
     int idx;
     int keep[$];
@@ -729,6 +732,7 @@ package pyl_tb_tl_pkg;
 
     foreach (np_track[side][i]) begin
       idx = np_track[side][i];
+      if (txns[idx].cut_at >= 0 && txns[idx].parts_sent == 0) txns[idx].cut_at = -1;
       if (txns[idx].cut_at < 0) begin
         keep.push_back(idx);
         continue;
