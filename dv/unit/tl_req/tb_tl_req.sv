@@ -54,6 +54,7 @@ module tb_tl_req;
   int    cut_txn;
   int    cut_hold;
   int    cut_late_cpl;
+  int    cut_take_down;
   int    errors;
 
   initial begin
@@ -85,6 +86,7 @@ module tb_tl_req;
     if (!$value$plusargs("cut_txn=%d", cut_txn)) cut_txn = 0;
     if (!$value$plusargs("cut_hold=%d", cut_hold)) cut_hold = 0;
     if (!$value$plusargs("cut_late_cpl=%d", cut_late_cpl)) cut_late_cpl = 0;
+    if (!$value$plusargs("cut_take_down=%d", cut_take_down)) cut_take_down = 0;
     void'($urandom(seed));
     errors = 0;
   end
@@ -1335,8 +1337,9 @@ module tb_tl_req;
   // the far side, every beat or the B carries SLVERR, and requests made in the
   // first cycle of the next session are carried. With cut_hold the port stays
   // stopped for that many cycles of the next session, and those requests use
-  // the ID of the cut burst. With cut_late_cpl a completion carrying the tag
-  // of the waiting transaction arrives once all is answered, and is counted.
+  // the ID of the cut burst. With cut_take_down the port takes the waiting
+  // transaction while the session is still down. With cut_late_cpl a
+  // completion carrying its tag arrives once all is answered, and is counted.
   task automatic burst_cut();
     int bi;
     int ntxn;
@@ -1356,6 +1359,11 @@ module tb_tl_req;
     if (watch_txns != cut_txn)
       fail($sformatf("%0d transactions left before the end, expected %0d", watch_txns, cut_txn));
     end_session();
+    if (cut_take_down != 0) begin
+      np_ready_pct = 100;
+      repeat (20) @(posedge clk);
+      if (np_valid) fail("message waiting at the end not taken while the session is down");
+    end
     repeat (3) @(posedge clk);
 
     // Both requests are valid in the first cycle of the new session
