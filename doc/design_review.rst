@@ -513,11 +513,10 @@ The findings are listed in the table below.
 4.3 Status
 ----------
 
-The ``tl/`` and ``unit/`` runs named above belong to ``make test``. All of
-them pass except ``tl/t1_reset_tags``, which still fails and is listed in the
-known issues of the Poissy-LL Verification Plan: the completer marks the first
-reads of a new session stale while older reads of the ended session are still
-outstanding at a slow far target, so row T1 is covered only in part.
+The ``tl/`` and ``unit/`` runs named above belong to ``make test`` and pass.
+Row T1 is also covered by ``tl/t1_reset_mix_a``, ``tl/t1_reset_mix_b`` and
+``unit/tl_cpl/stale_reads``, in which the first reads of a new session reach
+the completer behind slow reads of the ended session.
 The Murphi model ``model/tl.m`` (rows T1, T6, T10 and T11) passes in
 ``make model``, outside CI, at the reduced size and with the abstractions
 stated in the Poissy-LL Model Check, section 7.
