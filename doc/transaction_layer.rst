@@ -1180,8 +1180,10 @@ unreported, because that credit is due in an update from the session start
 APB selection or any counter event. When traffic stops, each end sends at most
 one more message, the credit update for its last freeing (section 6.2), and
 then nothing. Every unit but the registers is clock-gated within 16 cycles of
-the later of the last response at either AXI4 port and the last message
-received, so the link below can enter standby.
+the latest of the last response at either AXI4 port, the last message
+received and the start of that credit update, so the link below can enter
+standby. The update can start up to 24 cycles after the last freeing, which
+can come after the last response when the far memory answers quickly.
 
 14 Internal interfaces
 ======================
