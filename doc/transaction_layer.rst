@@ -436,7 +436,8 @@ and ``QOS`` is 0.
 
 ``INIT`` carries the credits that the sender's receive queues grant, which are
 their capacities unless work of an ended session still waits in them (section
-8.3), and the reply bit, as listed below. Every init of one attempt carries
+8.3), the P header credits held back for that work, and the reply bit, as
+listed below. Every init of one attempt carries
 the grants of the attempt's first init.
 
 .. list-table::
@@ -461,6 +462,10 @@ the grants of the attempt's first init.
    * - 63:48
      - ``NP_DATA``
      - NP data credits
+   * - 71:64
+     - ``P_HELD``
+     - P header credits held back for posted work of an ended session (the P
+       header capacity minus ``P_HDR``)
 
 ``CREDIT`` carries running counts, modulo 4,096, of the credits freed by the
 sender's receive queues since the first init of the sender's current attempt:
@@ -577,14 +582,16 @@ slot after its header (strobe and data slots). A transmitter sends a P or NP
 message only when the peer's credits of that class cover its header and every
 slot. Completions, init and credit updates need no credit.
 
-A transmitter's credits start at the grants of the peer's init and grow by
-the running counts of the peer's credit updates. The available credit of a
-kind is the grant plus the last running count received minus the credits
-consumed since the peer's first init of the session, modulo 4,096. The
-receiver's running counts start at 0 when it sends the first init of an
-attempt. An answer sent after the end's own init repeats that init's grants
-and keeps the counts, so the peer gets the same credits whether it takes the
-answer or ignores it.
+A transmitter's credits start at the grants of the peer's init and grow by the
+running counts of the peer's credit updates. The available credit of a kind is
+the grant plus the last running count received minus the credits consumed
+since the peer's first init of the session, modulo 4,096. The receiver's
+running counts start at 0 when it sends the first init of an attempt. Room
+that the init withheld for work of an ended session (section 8.3) comes back
+in the same counts as that work leaves, so the available credit can exceed the
+grant, though never the peer's capacity. An answer sent after the end's own
+init repeats that init's grants and keeps the counts, so the peer gets the
+same credits whether it takes the answer or ignores it.
 
 6.2 Credit updates
 ------------------
@@ -815,7 +822,9 @@ this end is reset, and when the peer restarts (section 8.1). At a session end:
 The P messages sent in the ended session whose header credits had not come
 back are added to the ``P_LOST`` counter. Some of them may still be issued by
 the peer, so the count is an upper bound on the posted writes lost in the
-transport.
+transport. The peer's receive P queue frees in order, so the header credits
+returned in a session pay first for the ``P_HELD`` messages that the peer's
+init held back, and only then for the session's own P messages.
 
 8.3 Init after a session end
 ----------------------------

@@ -64,6 +64,7 @@ module pyl_fv_tl_rx_session
   credit_cap_t init_cap;
   logic        peer_cap_valid;
   credit_cap_t peer_cap;
+  logic [CAP_HDR_W-1:0] peer_held;
   logic        peer_freed_valid;
   credit_cnt_t peer_freed;
   logic        own_freed_valid;
@@ -103,6 +104,7 @@ module pyl_fv_tl_rx_session
       .init_sent_i       (init_sent_i),
       .peer_cap_valid_o  (peer_cap_valid),
       .peer_cap_o        (peer_cap),
+      .peer_held_o       (peer_held),
       .peer_freed_valid_o(peer_freed_valid),
       .peer_freed_o      (peer_freed),
       .own_freed_valid_o (own_freed_valid),

@@ -226,6 +226,7 @@ module pyl_tl
   logic        init_sent;
   logic        peer_cap_valid;
   credit_cap_t peer_cap;
+  logic [CAP_HDR_W-1:0] peer_held;
   logic        peer_freed_valid;
   credit_cnt_t peer_freed;
   logic        own_freed_valid;
@@ -371,6 +372,7 @@ module pyl_tl
     .init_sent_o        (init_sent),
     .peer_cap_valid_i   (peer_cap_valid),
     .peer_cap_i         (peer_cap),
+    .peer_held_i        (peer_held),
     .peer_freed_valid_i (peer_freed_valid),
     .peer_freed_i       (peer_freed),
     .own_freed_valid_i  (own_freed_valid),
@@ -417,6 +419,7 @@ module pyl_tl
     .init_sent_i        (init_sent),
     .peer_cap_valid_o   (peer_cap_valid),
     .peer_cap_o         (peer_cap),
+    .peer_held_o        (peer_held),
     .peer_freed_valid_o (peer_freed_valid),
     .peer_freed_o       (peer_freed),
     .own_freed_valid_o  (own_freed_valid),

@@ -152,7 +152,8 @@ package pyl_tl_pkg;
 
   // Init
   typedef struct packed {
-    logic [63:0]           reserved_hi;
+    logic [55:0]           reserved_hi;
+    logic [CAP_HDR_W-1:0]  p_held;
     logic [CAP_DATA_W-1:0] np_data;
     logic [CAP_HDR_W-1:0]  np_hdr;
     logic [CAP_DATA_W-1:0] p_data;

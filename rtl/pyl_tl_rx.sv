@@ -49,6 +49,9 @@ module pyl_tl_rx
     output logic        own_freed_valid_o,
     output credit_cnt_t own_freed_o,
 
+    // P header credits that the peer's init withheld
+    output logic [CAP_HDR_W-1:0] peer_held_o,
+
     // Status and events
     output logic       init_sent_flag_o,
     output logic       init_received_o,
@@ -272,6 +275,7 @@ module pyl_tl_rx
       .init_sent_i       (init_sent_i),
       .peer_cap_valid_o  (peer_cap_valid_o),
       .peer_cap_o        (peer_cap_o),
+      .peer_held_o       (peer_held_o),
       .peer_freed_valid_o(peer_freed_valid_o),
       .peer_freed_o      (peer_freed_o),
       .own_freed_valid_o (own_freed_valid_o),

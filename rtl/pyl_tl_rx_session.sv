@@ -41,12 +41,13 @@ module pyl_tl_rx_session
     output credit_cap_t init_cap_o,
     input  logic        init_sent_i,
 
-    output logic        peer_cap_valid_o,
-    output credit_cap_t peer_cap_o,
-    output logic        peer_freed_valid_o,
-    output credit_cnt_t peer_freed_o,
-    output logic        own_freed_valid_o,
-    output credit_cnt_t own_freed_o,
+    output logic                        peer_cap_valid_o,
+    output credit_cap_t                 peer_cap_o,
+    output logic        [CAP_HDR_W-1:0] peer_held_o,
+    output logic                        peer_freed_valid_o,
+    output credit_cnt_t                 peer_freed_o,
+    output logic                        own_freed_valid_o,
+    output credit_cnt_t                 own_freed_o,
 
     output logic init_sent_flag_o,
     output logic init_received_o,
@@ -83,6 +84,7 @@ module pyl_tl_rx_session
 
   logic peer_cap_valid_q;
   credit_cap_t peer_cap_q;
+  logic [CAP_HDR_W-1:0] peer_held_q;
   logic peer_freed_valid_q;
   credit_cnt_t peer_freed_q;
   logic own_freed_valid_q;
@@ -240,6 +242,7 @@ module pyl_tl_rx_session
       draining_q         <= 1'b0;
       peer_cap_valid_q   <= 1'b0;
       peer_cap_q         <= '0;
+      peer_held_q        <= '0;
       peer_freed_valid_q <= 1'b0;
       peer_freed_q       <= '0;
       own_freed_valid_q  <= 1'b0;
@@ -279,6 +282,7 @@ module pyl_tl_rx_session
             np_hdr: init_hdr_i.np_hdr,
             np_data: init_hdr_i.np_data
         };
+        peer_held_q <= init_hdr_i.p_held;
       end
       peer_freed_valid_q <= credit_valid_i && session_up_q;
       if (credit_valid_i && session_up_q) begin
@@ -306,6 +310,7 @@ module pyl_tl_rx_session
   assign init_cap_o = init_cap_q;
   assign peer_cap_valid_o = peer_cap_valid_q;
   assign peer_cap_o = peer_cap_q;
+  assign peer_held_o = peer_held_q;
   assign peer_freed_valid_o = peer_freed_valid_q;
   assign peer_freed_o = peer_freed_q;
   assign own_freed_valid_o = own_freed_valid_q;

@@ -33,6 +33,9 @@ module pyl_tl_tx
     input  logic        own_freed_valid_i,
     input  credit_cnt_t own_freed_i,
 
+    // P header credits that the peer's init withheld
+    input logic [CAP_HDR_W-1:0] peer_held_i,
+
     // Slot stream
     output logic [        DATA_W-1:0] tx_axis_tdata_o,
     output logic [   AXIS_KEEP_W-1:0] tx_axis_tkeep_o,
@@ -157,6 +160,7 @@ module pyl_tl_tx
       .init_sent_o       (init_sent_o),
       .peer_cap_valid_i  (peer_cap_valid_i),
       .peer_cap_i        (peer_cap_i),
+      .peer_held_i       (peer_held_i),
       .peer_freed_valid_i(peer_freed_valid_i),
       .peer_freed_i      (peer_freed_i),
       .own_freed_valid_i (own_freed_valid_i),

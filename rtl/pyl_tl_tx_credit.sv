@@ -18,12 +18,13 @@ module pyl_tl_tx_credit
     input  credit_cap_t init_cap_i,
     output logic        init_sent_o,
 
-    input logic        peer_cap_valid_i,
-    input credit_cap_t peer_cap_i,
-    input logic        peer_freed_valid_i,
-    input credit_cnt_t peer_freed_i,
-    input logic        own_freed_valid_i,
-    input credit_cnt_t own_freed_i,
+    input logic                        peer_cap_valid_i,
+    input credit_cap_t                 peer_cap_i,
+    input logic        [CAP_HDR_W-1:0] peer_held_i,
+    input logic                        peer_freed_valid_i,
+    input credit_cnt_t                 peer_freed_i,
+    input logic                        own_freed_valid_i,
+    input credit_cnt_t                 own_freed_i,
 
     // Credit taken by a message start
     input  logic                    consume_p_i,
@@ -54,13 +55,20 @@ module pyl_tl_tx_credit
   localparam logic [CREDIT_W-1:0] QUARTER_NP_HDR = CREDIT_W'(RX_NP_HDR / 4);
   localparam logic [CREDIT_W-1:0] QUARTER_NP_DATA = CREDIT_W'(RX_NP_DATA / 4);
 
+  // Field tops for the range check of returned credit
+  localparam int unsigned SUM_W = CAP_DATA_W + 1;
+  localparam logic [SUM_W-1:0] HDR_TOP = SUM_W'((1 << CAP_HDR_W) - 1);
+  localparam logic [SUM_W-1:0] DATA_TOP = SUM_W'((1 << CAP_DATA_W) - 1);
+
   // ===========================================================================
   // Peer credits
   // ===========================================================================
   // Available credit is held directly and moves by the consumption of each
-  // start and by the growth of the peer's running counts, modulo 4,096.
+  // start and by the growth of the peer's running counts, modulo 4,096. It
+  // passes the grant when the peer frees work that it held at its init.
   logic peer_valid_d, peer_valid_q;
-  credit_cap_t cap_d, cap_q;
+  logic [CAP_HDR_W:0] p_cap_d, p_cap_q;
+  logic [CAP_HDR_W-1:0] p_sent_d, p_sent_q;
   credit_cap_t avail_d, avail_q;
   credit_cnt_t freed_d, freed_q;
   credit_cnt_t freed_delta;
@@ -77,7 +85,8 @@ module pyl_tl_tx_credit
 
   always_comb begin
     peer_valid_d = peer_valid_q;
-    cap_d        = cap_q;
+    p_cap_d      = p_cap_q;
+    p_sent_d     = p_sent_q;
     avail_d      = avail_q;
     freed_d      = freed_q;
 
@@ -92,6 +101,7 @@ module pyl_tl_tx_credit
 
     // Consumed credit
     if (consume_p_i) begin
+      if (p_sent_q != '1) p_sent_d = p_sent_q + CAP_HDR_W'(1);
       avail_d.p_hdr  = avail_d.p_hdr - CAP_HDR_W'(1);
       avail_d.p_data = avail_d.p_data - CAP_DATA_W'(consume_data_i);
     end
@@ -107,16 +117,27 @@ module pyl_tl_tx_credit
     end
     if (peer_cap_valid_i) begin
       peer_valid_d = 1'b1;
-      cap_d        = peer_cap_i;
+      p_cap_d      = {1'b0, peer_cap_i.p_hdr} + {1'b0, peer_held_i};
+      p_sent_d     = '0;
       avail_d      = peer_cap_i;
       freed_d      = '0;
     end
   end
 
-  // P messages whose header credit has not come back, with this cycle's return
+  // P messages of this session whose header credit has not come back, with
+  // this cycle's return. The peer frees its P queue in order, so returns pay
+  // first for the work that its init held back. Its capacity (grant plus held)
+  // less the available credit is then what this session has outstanding, but
+  // never more than it has sent. The sent count saturates, because the
+  // outstanding messages always fit the capacity.
   logic [CAP_HDR_W-1:0] p_hdr_returned;
+  logic [  CAP_HDR_W:0] p_hdr_back;
+  logic [  CAP_HDR_W:0] p_hdr_short;
+
   assign p_hdr_returned = (peer_valid_q && peer_freed_valid_i) ? CAP_HDR_W'(freed_delta.p_hdr) : '0;
-  assign p_outstanding = cap_q.p_hdr - avail_q.p_hdr - p_hdr_returned;
+  assign p_hdr_back = {1'b0, avail_q.p_hdr} + {1'b0, p_hdr_returned};
+  assign p_hdr_short = (p_hdr_back >= p_cap_q) ? '0 : p_cap_q - p_hdr_back;
+  assign p_outstanding = (p_hdr_short > {1'b0, p_sent_q}) ? p_sent_q : p_hdr_short[CAP_HDR_W-1:0];
   assign p_lost_d = session_end_i && peer_valid_q && p_outstanding != '0;
   assign p_lost_count_d = p_lost_d ? COUNT_W'(p_outstanding) : '0;
 
@@ -207,6 +228,7 @@ module pyl_tl_tx_credit
     init_hdr.p_data    = init_cap_q.p_data;
     init_hdr.np_hdr    = init_cap_q.np_hdr;
     init_hdr.np_data   = init_cap_q.np_data;
+    init_hdr.p_held    = CAP_HDR_W'(RX_P_HDR) - init_cap_q.p_hdr;
 
     credit_hdr         = '0;
     credit_hdr.mtype   = MSG_CREDIT;
@@ -226,7 +248,8 @@ module pyl_tl_tx_credit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       peer_valid_q   <= 1'b0;
-      cap_q          <= '0;
+      p_cap_q        <= '0;
+      p_sent_q       <= '0;
       avail_q        <= '0;
       freed_q        <= '0;
       p_lost_q       <= 1'b0;
@@ -241,7 +264,8 @@ module pyl_tl_tx_credit
       init_sent_q    <= 1'b0;
     end else begin
       peer_valid_q   <= peer_valid_d;
-      cap_q          <= cap_d;
+      p_cap_q        <= p_cap_d;
+      p_sent_q       <= p_sent_d;
       avail_q        <= avail_d;
       freed_q        <= freed_d;
       p_lost_q       <= p_lost_d;
@@ -280,13 +304,15 @@ module pyl_tl_tx_credit
   `PYL_ASSERT(
       a_no_overdraw_np,
       consume_np_i |-> (avail_q.np_hdr != '0 && avail_q.np_data >= CAP_DATA_W'(consume_data_i)))
+  // Returned credit never carries the available credit past its field
   `PYL_ASSERT(
-      a_avail_within_cap,
-      peer_valid_q |-> (avail_q.p_hdr <= cap_q.p_hdr && avail_q.p_data <= cap_q.p_data && avail_q.np_hdr <= cap_q.np_hdr && avail_q.np_data <= cap_q.np_data))
+      a_return_in_range,
+      (peer_valid_q && peer_freed_valid_i) |-> (SUM_W'(avail_q.p_hdr) + SUM_W'(freed_delta.p_hdr) <= HDR_TOP && SUM_W'(avail_q.p_data) + SUM_W'(freed_delta.p_data) <= DATA_TOP && SUM_W'(avail_q.np_hdr) + SUM_W'(freed_delta.np_hdr) <= HDR_TOP && SUM_W'(avail_q.np_data) + SUM_W'(freed_delta.np_data) <= DATA_TOP))
   `PYL_ASSERT(a_consume_in_session, (consume_p_i || consume_np_i) |-> peer_valid_q)
   `PYL_ASSERT(a_taken_offered, ctrl_taken_i |-> ctrl_valid_o)
   `PYL_ASSERT(a_update_has_news, (ctrl_taken_i && !ctrl_init_o) |-> own_q != reported_q)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {ctrl_valid_o, init_sent_o, p_lost_o, busy_o})
+  `PYL_COVER(c_lost_behind_held, p_lost_d && p_hdr_short > {1'b0, p_sent_q})
   `PYL_COVER(c_quarter, due_d && !due_q && freed_quarter)
   `PYL_COVER(c_bound, due_d && !due_q && !freed_quarter)
 

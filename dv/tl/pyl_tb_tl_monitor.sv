@@ -93,7 +93,14 @@ module pyl_tb_tl_monitor
   bit          trace;
 
   function automatic void reset_session(bit hard);
-    if (have_cap) p_unconfirmed = (consumed[K_P_HDR] + MOD - freed[K_P_HDR]) % MOD;
+    // The peer's P queue frees in order, so returns pay first for the posted
+    // work that its init held back
+    if (have_cap) begin
+      int unsigned held   = full_cap(K_P_HDR) - cap[K_P_HDR];
+      int unsigned excess = (freed[K_P_HDR] + MOD - held) % MOD;
+      if (excess >= MOD / 2) excess = 0;
+      p_unconfirmed = (consumed[K_P_HDR] + MOD - excess) % MOD;
+    end
     sent     = hard ? 1'b0 : sent;
     have_cap = 1'b0;
     for (int i = 0; i < 64; i++) begin
@@ -282,6 +289,8 @@ module pyl_tb_tl_monitor
           tl_error($sformatf("%s: init REPLY %0d with INIT_RECEIVED %0d", who(), h[8], recv));
         if (h[23:16] > RX_P_HDR || h[39:24] > RX_P_DATA || h[47:40] > RX_NP_HDR || h[63:48] > RX_NP_DATA)
           tl_error($sformatf("%s: init grants %0d %0d %0d %0d above the capacities", who(), h[23:16], h[39:24], h[47:40], h[63:48]));
+        if (h[71:64] != RX_P_HDR - h[23:16])
+          tl_error($sformatf("%s: init holds back %0d P headers with a grant of %0d", who(), h[71:64], h[23:16]));
         sent = 1'b1;
         for (int k = 0; k < KINDS; k++) own_last[k] = 0;
 

@@ -48,6 +48,7 @@ module tb_tl_rx;
   credit_cap_t init_cap;
   logic peer_cap_valid, peer_freed_valid, own_freed_valid;
   credit_cap_t peer_cap;
+  logic [CAP_HDR_W-1:0] peer_held;
   credit_cnt_t peer_freed, own_freed;
   logic init_sent_flag, init_received, draining;
   rx_events_t events;
@@ -104,6 +105,7 @@ module tb_tl_rx;
       .init_sent_i       (init_sent),
       .peer_cap_valid_o  (peer_cap_valid),
       .peer_cap_o        (peer_cap),
+      .peer_held_o       (peer_held),
       .peer_freed_valid_o(peer_freed_valid),
       .peer_freed_o      (peer_freed),
       .own_freed_valid_o (own_freed_valid),

@@ -63,6 +63,7 @@ module tb_tl_tx;
   logic                             init_sent;
   logic                             peer_cap_valid;
   credit_cap_t                      peer_cap;
+  logic        [     CAP_HDR_W-1:0] peer_held;
   logic                             peer_freed_valid;
   credit_cnt_t                      peer_freed;
   logic                             own_freed_valid;
@@ -108,6 +109,7 @@ module tb_tl_tx;
       .init_sent_o       (init_sent),
       .peer_cap_valid_i  (peer_cap_valid),
       .peer_cap_i        (peer_cap),
+      .peer_held_i       (peer_held),
       .peer_freed_valid_i(peer_freed_valid),
       .peer_freed_i      (peer_freed),
       .own_freed_valid_i (own_freed_valid),
@@ -194,6 +196,15 @@ module tb_tl_tx;
   int                            free_data          [      $];
   bit                            peer_free_on;
   int                            expect_p_lost;
+
+  // P header credits that the peer's init withheld for work of an ended
+  // session, which its in-order queue frees ahead of this session's messages
+  int                            withheld_p_hdr;
+  int                            p_sent_session;
+  int                            p_back_session;
+  int                            end_sent;
+  int                            end_back;
+  int                            end_lost;
 
   // Own freed credits and updates
   credit_cnt_t                   own_model;
@@ -500,6 +511,7 @@ module tb_tl_tx;
       fail($sformatf("class %0d message %0d started without credit", cls, msg.id));
     if (cls == CLASS_P) begin
       used_p_hdr++;
+      p_sent_session++;
       used_p_data += msg.len - 1;
       if (msg.mtype == MSG_P_WR) txn_first_started[msg.txn] = 1'b1;
     end else if (cls == CLASS_NP) begin
@@ -602,6 +614,9 @@ module tb_tl_tx;
                      init.np_hdr, init.np_data, init_cap_model));
     end
     if (init.reserved_lo != '0 || init.reserved_hi != '0) fail("init reserved bits set");
+    if (int'(init.p_held) != RX_P_HDR - int'(init_cap_model.p_hdr))
+      fail($sformatf("init holds back %0d P headers, expected %0d", init.p_held,
+                     RX_P_HDR - int'(init_cap_model.p_hdr)));
     init_pending = 1'b0;
     init_count++;
   endfunction
@@ -798,6 +813,7 @@ module tb_tl_tx;
         used_p_data -= int'(CREDIT_W'(peer_freed.p_data - freed_given.p_data));
         used_np_hdr -= int'(CREDIT_W'(peer_freed.np_hdr - freed_given.np_hdr));
         used_np_data -= int'(CREDIT_W'(peer_freed.np_data - freed_given.np_data));
+        p_back_session += int'(CREDIT_W'(peer_freed.p_hdr - freed_given.p_hdr));
         freed_given = peer_freed;
       end
       if (session_end) model_session_end();
@@ -810,6 +826,9 @@ module tb_tl_tx;
         used_p_data  = 0;
         used_np_hdr  = 0;
         used_np_data = 0;
+        withheld_p_hdr = 0;
+        p_sent_session = 0;
+        p_back_session = 0;
         free_at.delete();
         free_cls.delete();
         free_data.delete();
@@ -827,7 +846,12 @@ module tb_tl_tx;
   end
 
   function automatic void model_session_end();
-    expect_p_lost = peer_valid ? used_p_hdr : 0;
+    // Returns pay for the withheld work first
+    expect_p_lost = peer_valid ? p_sent_session - (p_back_session > withheld_p_hdr ?
+                                                   p_back_session - withheld_p_hdr : 0) : 0;
+    end_sent      = p_sent_session;
+    end_back      = p_back_session;
+    end_lost      = expect_p_lost;
     peer_valid    = 1'b0;
     free_at.delete();
     free_cls.delete();
@@ -977,6 +1001,9 @@ module tb_tl_tx;
     init_pending = 1'b0;
     expect_init_sent = 1'b0;
     expect_p_lost = -1;
+    withheld_p_hdr = 0;
+    p_sent_session = 0;
+    p_back_session = 0;
     session_up   <= 1'b0;
     session_end  <= 1'b0;
     init_send    <= 1'b0;
@@ -1182,6 +1209,7 @@ module tb_tl_tx;
     init_opening   = 1'b1;
     peer_cap_valid = 1'b0;
     peer_cap       = '0;
+    peer_held      = '0;
     peer_freed     = '0;
     do_reset();
 
@@ -1197,6 +1225,7 @@ module tb_tl_tx;
       "rate_p_nine_slot":           run_rate();
       "reset_midtraffic":           run_reset();
       "fill_drain":                 run_fill_drain();
+      "grant_withheld", "grant_withheld_cut": run_grant_withheld(test == "grant_withheld_cut");
       default:                      run_random();
     endcase
 
@@ -1599,6 +1628,71 @@ module tb_tl_tx;
       push_pct = 100;
       tick(range(2, 30));
       push_pct = 70;
+    end
+    bring_up(big_cap());
+    wait_drained(msgs * 60);
+  endtask
+
+  // ===========================================================================
+  // Grants withheld for work of an ended session
+  // ===========================================================================
+  // Each init grants less than the capacities, because messages of the ended
+  // session still sit in the peer's queues. The peer frees them first, and
+  // their credit comes back in the running counts, so the available credit
+  // passes the grant. Without a cut, every session ends with all credit back.
+  task automatic run_grant_withheld(input bit cut);
+    for (int round = 0; round < 8; round++) begin
+      credit_cap_t grant;
+      int          held_p;
+      int          held_p_data;
+      int          held_np;
+      int          held_np_data;
+      held_p       = round % 3 == 0 ? RX_P_HDR : range(1, RX_P_HDR / 2);
+      held_p_data  = range(held_p, held_p * 8 > RX_P_DATA ? RX_P_DATA : held_p * 8);
+      held_np      = range(1, 8);
+      held_np_data = range(held_np, held_np * 8);
+      grant = '{p_hdr: 8'(RX_P_HDR - held_p), p_data: 16'(RX_P_DATA - held_p_data),
+                np_hdr: 8'(RX_NP_HDR - held_np), np_data: 16'(RX_NP_DATA - held_np_data)};
+      send_init(chance(50));
+      tick(range(0, 5));
+      peer_cap       <= grant;
+      peer_held      <= CAP_HDR_W'(held_p);
+      peer_cap_valid <= 1'b1;
+      tick();
+      peer_cap_valid <= 1'b0;
+      peer_held      <= '0;
+      tick();
+
+      // Old messages ahead of the session's own in the peer's queues
+      withheld_p_hdr = held_p;
+      for (int index = 0; index < held_p; index++) begin
+        free_at.push_back(longint'(cycle) + longint'(range(1, free_delay)));
+        free_cls.push_back(CLASS_P);
+        free_data.push_back(index == held_p - 1 ? held_p_data - (held_p - 1) * (held_p_data / held_p)
+                            : held_p_data / held_p);
+      end
+      for (int index = 0; index < held_np; index++) begin
+        free_at.push_back(longint'(cycle) + longint'(range(1, free_delay)));
+        free_cls.push_back(CLASS_NP);
+        free_data.push_back(index == held_np - 1 ?
+                            held_np_data - (held_np - 1) * (held_np_data / held_np) :
+                            held_np_data / held_np);
+      end
+      session_up <= 1'b1;
+      tick();
+
+      gen_mix(msgs / 8, 1, 10);
+      if (cut) begin
+        tick(range(20, 200));
+      end else begin
+        wait_drained(msgs * 200);
+        while (freed_pending != freed_given) tick();
+        tick(2);
+      end
+      end_session();
+      tick(range(1, 10));
+      $display("MEASURE %s round %0d held %0d, at the end returned %0d sent %0d P_LOST %0d", test,
+               round, held_p, end_back, end_sent, end_lost);
     end
     bring_up(big_cap());
     wait_drained(msgs * 60);
