@@ -689,6 +689,34 @@ module tb_tl;
     end
   end
 
+  // Kinds in which an end's available credit exceeds its peer's free room
+  function automatic int unsigned credit_held(int unsigned side);
+    int unsigned avail[4];
+    int unsigned room[4];
+    int unsigned over = 0;
+    if (side == SIDE_A ? !u_a.u_tx.u_credit.peer_valid_q : !u_b.u_tx.u_credit.peer_valid_q) return 0;
+    if (side == SIDE_A) begin
+      avail = '{u_a.u_tx.avail.p_hdr, u_a.u_tx.avail.p_data, u_a.u_tx.avail.np_hdr, u_a.u_tx.avail.np_data};
+      room  = '{u_b.u_rx.p_free_hdr, u_b.u_rx.p_free_data, u_b.u_rx.np_free_hdr, u_b.u_rx.np_free_data};
+    end else begin
+      avail = '{u_b.u_tx.avail.p_hdr, u_b.u_tx.avail.p_data, u_b.u_tx.avail.np_hdr, u_b.u_tx.avail.np_data};
+      room  = '{u_a.u_rx.p_free_hdr, u_a.u_rx.p_free_data, u_a.u_rx.np_free_hdr, u_a.u_rx.np_free_data};
+    end
+    for (int k = 0; k < 4; k++) if (avail[k] > room[k]) over++;
+    return over;
+  endfunction
+
+  function automatic string credit_text(int unsigned side);
+    credit_cap_t avail = side == SIDE_A ? u_a.u_tx.avail : u_b.u_tx.avail;
+    if (side == SIDE_A)
+      return $sformatf("available credit P %0d/%0d NP %0d/%0d above the peer's free room P %0d/%0d NP %0d/%0d",
+                       avail.p_hdr, avail.p_data, avail.np_hdr, avail.np_data, u_b.u_rx.p_free_hdr,
+                       u_b.u_rx.p_free_data, u_b.u_rx.np_free_hdr, u_b.u_rx.np_free_data);
+    return $sformatf("available credit P %0d/%0d NP %0d/%0d above the peer's free room P %0d/%0d NP %0d/%0d",
+                     avail.p_hdr, avail.p_data, avail.np_hdr, avail.np_data, u_a.u_rx.p_free_hdr,
+                     u_a.u_rx.p_free_data, u_a.u_rx.np_free_hdr, u_a.u_rx.np_free_data);
+  endfunction
+
   for (genvar side = 0; side < SIDES; side++) begin : g_rules
 
     // In reset every valid and ready output is low
@@ -705,6 +733,13 @@ module tb_tl;
       if (rst_n[side] && rx_tvalid[side] && !rx_tready[side]) rx_stall[side]++;
       else rx_stall[side] = 0;
       if (rx_stall[side] == 4) tl_error($sformatf("side %0d: rx_axis_tready_o low for 4 cycles", side));
+    end
+
+    // The credit an end holds never passes the free room of its peer's queues,
+    // also when the peer's init withheld room for work of an ended session
+    always @(posedge clk) begin
+      if (rst_n[SIDE_A] && rst_n[SIDE_B] && credit_held(side) != 0)
+        tl_error($sformatf("side %0d: %s", side, credit_text(side)));
     end
 
     // Last transfer at any port, and the cycle from which the units are gated
