@@ -568,10 +568,12 @@ task automatic test_peer_reset();
     model_jitter[e]     = 24;
   end
 
+  // The mixed traffic of both ends issues about one burst in 20 cycles at each
+  // end, so the bound allows four times that before calling it a stall
   start_traffic(END_A, 1000000);
   start_traffic(END_B, 1000000);
-  wait_issued(other, param_txns, longint'(param_txns) * 20);
-  wait_issued(reset_end, param_txns, longint'(param_txns) * 20);
+  wait_issued(other, param_txns, longint'(param_txns) * 80);
+  wait_issued(reset_end, param_txns, longint'(param_txns) * 80);
 
   // Both managers may now see errors, and nothing sent so far must arrive
   traffic_halt[END_A] = 1'b1;
