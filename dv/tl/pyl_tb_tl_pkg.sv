@@ -89,6 +89,7 @@ package pyl_tb_tl_pkg;
     bit              tracked;
     int unsigned     parts_sent;
     longint          cut_at;
+    longint          t_first_sent;
   } txn_t;
 
   // ===========================================================================
@@ -444,6 +445,7 @@ package pyl_tb_tl_pkg;
     t.tracked       = 1'b0;
     t.parts_sent    = 0;
     t.cut_at        = -1;
+    t.t_first_sent  = -1;
     txns[idx]       = t;
     txn_count++;
     return idx;
@@ -733,6 +735,11 @@ package pyl_tb_tl_pkg;
         keep.push_back(idx);
         continue;
       end
+      if (txns[idx].t_first_sent > txns[idx].cut_at) begin
+        txns[idx].cut_at = -1;
+        keep.push_back(idx);
+        continue;
+      end
       if (txns[idx].parts_sent < txns[idx].parts) begin
         cut_done[side].push_back(idx);
         cut_parts[side] += txns[idx].parts - txns[idx].parts_sent;
@@ -755,6 +762,29 @@ package pyl_tb_tl_pkg;
       keep.push_back(idx);
     end
     p_track[side] = keep;
+  endfunction
+
+  // A burst with no part sent at the session end may have held no tag then,
+  // and such a burst is carried whole in the next session. The bench cannot
+  // see the tags, so a first part sent after the end counts as that case.
+  function automatic void carry_whole(int idx);
+    int unsigned s = txns[idx].side;
+    if ($test$plusargs("trace"))
+      $display("TRACE %0d side %0d carried whole after the session end at %0d: %s", now(), s, txns[idx].cut_at,
+               txn_text(idx));
+    cut_parts[s] -= txns[idx].parts;
+    if (txns[idx].parts > 1) cut_bursts[s]--;
+    txns[idx].cut_at       = -1;
+    txns[idx].parts_sent   = 1;
+    txns[idx].t_first_sent = now();
+    if (txns[idx].parts > 1) np_track[s].push_back(idx);
+
+    // Its beats were taken out of the expected memory at the cut
+    if (txns[idx].write && txns[idx].mode != MODE_DOWN) begin
+      apply_write(idx);
+      txns[idx].poisoned = 1'b0;
+      make_uncertain(idx);
+    end
   endfunction
 
   // Called by the monitor when it sees a session end of this side
@@ -785,12 +815,18 @@ package pyl_tb_tl_pkg;
     foreach (np_track[side][i]) begin
       idx = np_track[side][i];
       if (!part_matches(idx, txns[idx].parts_sent, write, h)) continue;
+      if (txns[idx].parts_sent == 0) txns[idx].t_first_sent = now();
       txns[idx].parts_sent++;
       if (txns[idx].parts_sent == txns[idx].parts) np_track[side].delete(i);
       return;
     end
     foreach (cut_done[side][i]) begin
       idx = cut_done[side][i];
+      if (txns[idx].parts_sent == 0 && !txns[idx].responded && part_matches(idx, 0, write, h)) begin
+        cut_done[side].delete(i);
+        carry_whole(idx);
+        return;
+      end
       for (int unsigned k = txns[idx].parts_sent; k < txns[idx].parts; k++) begin
         if (part_matches(idx, k, write, h)) begin
           tl_error($sformatf("part %0d of %0d sent at side %0d tx_axis after the session end at cycle %0d that cut it after %0d parts, %s",
