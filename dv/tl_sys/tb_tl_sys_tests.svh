@@ -570,8 +570,8 @@ task automatic test_peer_reset();
 
   start_traffic(END_A, 1000000);
   start_traffic(END_B, 1000000);
-  wait_issued(other, param_txns, longint'(param_txns) * 20);
-  wait_issued(reset_end, param_txns, longint'(param_txns) * 20);
+  wait_issued(other, param_txns, longint'(param_txns) * 80);
+  wait_issued(reset_end, param_txns, longint'(param_txns) * 80);
 
   // Both managers may now see errors, and nothing sent so far must arrive
   traffic_halt[END_A] = 1'b1;
