@@ -90,6 +90,8 @@ package pyl_tb_tl_pkg;
     int unsigned     parts_sent;
     longint          cut_at;
     longint          t_first_sent;
+    int unsigned     far_hits;
+    bit              kept;
   } txn_t;
 
   // ===========================================================================
@@ -446,6 +448,8 @@ package pyl_tb_tl_pkg;
     t.parts_sent    = 0;
     t.cut_at        = -1;
     t.t_first_sent  = -1;
+    t.far_hits      = 0;
+    t.kept          = 1'b0;
     txns[idx]       = t;
     txn_count++;
     return idx;
@@ -758,6 +762,7 @@ package pyl_tb_tl_pkg;
       if (txns[idx].abandoned || txns[idx].parts_done == txns[idx].parts) continue;
       keep_unsent(idx, txns[idx].parts_sent * TXN_BEATS);
       if (txns[idx].parts_sent == txns[idx].parts) continue;
+      txns[idx].kept = 1'b1;
       kept_parts[side] += txns[idx].parts - txns[idx].parts_sent;
       keep.push_back(idx);
     end
@@ -785,6 +790,18 @@ package pyl_tb_tl_pkg;
       txns[idx].poisoned = 1'b0;
       make_uncertain(idx);
     end
+  endfunction
+
+  // Posted parts kept at a session end not yet written at the far port
+  function automatic int unsigned posted_to_land(int unsigned side);
+    int unsigned count = 0;
+    foreach (p_track[side][i]) begin
+      if (!txns[p_track[side][i]].kept) continue;
+      if (txns[p_track[side][i]].parts_issued < txns[p_track[side][i]].parts ||
+          txns[p_track[side][i]].parts_done < txns[p_track[side][i]].far_hits)
+        count++;
+    end
+    return count;
   endfunction
 
   // Called by the monitor when it sees a session end of this side
@@ -954,6 +971,7 @@ package pyl_tb_tl_pkg;
     end
 
     txns[hit].parts_issued++;
+    txns[hit].far_hits++;
     if (txns[hit].t_far_issue < 0) begin
       txns[hit].t_far_issue = now();
       check_np_issue(hit);

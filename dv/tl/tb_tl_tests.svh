@@ -133,15 +133,18 @@
   // ===========================================================================
   // Waiting
   // ===========================================================================
+  // Posted writes kept at a session end are answered already but must still land
   function automatic bit quiet();
-    return open_count(SIDE_A) == 0 && open_count(SIDE_B) == 0 && u_mgr_a.queued() == 0 && u_mgr_b.queued() == 0;
+    return open_count(SIDE_A) == 0 && open_count(SIDE_B) == 0 && u_mgr_a.queued() == 0 && u_mgr_b.queued() == 0 &&
+           posted_to_land(SIDE_A) == 0 && posted_to_land(SIDE_B) == 0;
   endfunction
 
   task automatic wait_quiet(longint unsigned limit);
     longint unsigned start = now();
     while (!quiet() && now() - start < limit) @(posedge clk);
-    if (!quiet()) tl_error($sformatf("traffic not finished within %0d cycles: %0d and %0d open, %0d and %0d queued",
-                                     limit, open_count(SIDE_A), open_count(SIDE_B), u_mgr_a.queued(), u_mgr_b.queued()));
+    if (!quiet()) tl_error($sformatf("traffic not finished within %0d cycles: %0d and %0d open, %0d and %0d queued, %0d and %0d posted writes to land",
+                                     limit, open_count(SIDE_A), open_count(SIDE_B), u_mgr_a.queued(), u_mgr_b.queued(),
+                                     posted_to_land(SIDE_A), posted_to_land(SIDE_B)));
   endtask
 
   task automatic wait_done(int idx, longint unsigned limit);
@@ -1528,6 +1531,138 @@
   endtask
 
   // ===========================================================================
+  // Non-posted writes accepted in a session while the data of writes accepted
+  // during the preceding session-down time still arrives
+  // ===========================================================================
+  task automatic test_np_write_after_down();
+    int early[$];
+    int later[$];
+    int idx;
+    start(200000);
+    for (int s = 0; s < SIDES; s++) begin
+      mode_now[s] = MODE_EITHER;
+      session_uncertain(s);
+    end
+    @(posedge clk);
+    link_up <= 1'b0;
+    repeat (40) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) mode_now[s] = MODE_DOWN;
+
+    // Answered locally once their last W beats are taken, which the slow manager delays
+    mgr_valid_pct[SIDE_A] = 10;
+    for (int k = 0; k < 8; k++) begin
+      idx = make(SIDE_A, 1'b1, REGION_MEM, k % 2 ? BURST_FIXED : BURST_INCR, 4, 15, k % 3 ? 4'b0001 : 4'b0000, 0, k, 0,
+                 1'b1);
+      submit(idx);
+      early.push_back(idx);
+    end
+    while (!txns[early[early.size() - 1]].handshaken) @(posedge clk);
+
+    for (int s = 0; s < SIDES; s++) mode_now[s] = MODE_EITHER;
+    link_up <= 1'b1;
+    wait_session(20000);
+    repeat (4) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) begin
+      session_uncertain(s);
+      mode_now[s] = MODE_UP;
+    end
+    if (txns[early[early.size() - 1]].responded)
+      tl_error("the writes accepted while the session was down are answered already, so the run checks nothing");
+
+    // Same IDs and new ones, all non-posted
+    for (int k = 0; k < 8; k++) begin
+      idx = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 2, 0, k % 2 ? 4'b0010 : 4'b0000, 0, (k % 2) ? k : 8 + k, 0, 1'b1);
+      submit(idx);
+      later.push_back(idx);
+    end
+    foreach (later[i]) wait_done(later[i], 20000);
+    mgr_valid_pct[SIDE_A] = 100;
+    wait_quiet(20000);
+    foreach (later[i]) begin
+      if (txns[later[i]].got_resp != RESP_OKAY || txns[later[i]].parts_issued != 1)
+        tl_error($sformatf("write accepted in the session answered %0d and issued %0d times, expected OKAY once, %s",
+                           txns[later[i]].got_resp, txns[later[i]].parts_issued, txn_text(later[i])));
+    end
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Link drops at every cycle offset from the far issue of a read, so one
+  // drop meets the completion that the far completer is closing
+  // ===========================================================================
+  task automatic test_stale_cpl_drop();
+    int     idx;
+    longint issued;
+    start(600000);
+    mem_interleave_pct[SIDE_B] = 50;
+    for (int offset = 0; offset < 64; offset++) begin
+      idx = make(SIDE_A, 1'b0, REGION_MEM, BURST_INCR, 0, 15, 4'b0010, 0, 8, 0);
+      submit(idx);
+      idx = make(SIDE_A, 1'b0, REGION_MEM, BURST_INCR, 0, 15, 4'b0010, 0, 9, 0);
+      submit(idx);
+      while (txns[idx].t_far_issue < 0 && !txns[idx].responded) @(posedge clk);
+      issued = now();
+      while (now() < issued + offset) @(posedge clk);
+      drop_link(60);
+
+      // New reads take the tags that the old session used
+      for (int k = 0; k < 8; k++) begin
+        idx = make(SIDE_A, 1'b0, REGION_MEM, BURST_INCR, 0, 15, 4'b0010, 0, k, 0);
+        if (idx >= 0) submit(idx);
+      end
+      wait_quiet(20000);
+    end
+    finish_test(1'b0);
+  endtask
+
+  // ===========================================================================
+  // Link drops during the data of a posted burst longer than the transmit P
+  // queue, and a write follows while the session is down
+  // ===========================================================================
+  task automatic test_p_burst_down();
+    int long_write;
+    int down_write;
+    start(200000);
+    mgr_valid_pct[SIDE_A] = 25;
+    long_write = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 0, 255, 4'b0011, 0, 3, 0, 1'b1);
+    submit(long_write);
+    while (!txns[long_write].handshaken) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    for (int s = 0; s < SIDES; s++) begin
+      mode_now[s] = MODE_EITHER;
+      session_uncertain(s);
+    end
+    @(posedge clk);
+    link_up <= 1'b0;
+    repeat (40) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) mode_now[s] = MODE_DOWN;
+    mgr_valid_pct[SIDE_A] = 100;
+    down_write = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 2, 0, 4'b0000, 0, 4, 0, 1'b1);
+    submit(down_write);
+
+    // Answered at once, so long before the link returns
+    wait_done(down_write, 4000);
+    if (txns[down_write].responded && txns[down_write].got_resp != RESP_SLVERR)
+      tl_error($sformatf("write while the session is down answered %0d, %s", txns[down_write].got_resp,
+                         txn_text(down_write)));
+    $display("MEASURE p_burst_down_write_answer %0d cycles after submission",
+             txns[down_write].responded ? txns[down_write].t_resp - txns[down_write].t_submit : -1);
+    repeat (4000) @(posedge clk);
+
+    for (int s = 0; s < SIDES; s++) mode_now[s] = MODE_EITHER;
+    link_up <= 1'b1;
+    wait_session(20000);
+    repeat (4) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) begin
+      session_uncertain(s);
+      mode_now[s] = MODE_UP;
+    end
+    wait_quiet(40000);
+    finish_test(1'b0);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
   // Every test task is called from one place only, because each call of a
@@ -1580,6 +1715,9 @@
       "malformed":            test_malformed();
       "p_kept_link", "p_kept_enable", "p_kept_reset":
         test_p_kept(cut_kind(test_name));
+      "np_write_after_down":  test_np_write_after_down();
+      "stale_cpl_drop":       test_stale_cpl_drop();
+      "p_burst_down":         test_p_burst_down();
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $finish;
