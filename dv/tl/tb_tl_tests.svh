@@ -1580,9 +1580,388 @@
       "malformed":            test_malformed();
       "p_kept_link", "p_kept_enable", "p_kept_reset":
         test_p_kept(cut_kind(test_name));
+      "rv_enable_toggle":     test_rv_enable_toggle();
+      "rv_p_drop_stamp":      test_rv_p_drop_stamp();
+      "rv_np_write_offered":  test_rv_np_write_offered();
+      "rv_np_write_restart":  test_rv_np_write_restart();
+      "rv_posted_cut_down":   test_rv_posted_cut_down();
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $finish;
       end
     endcase
   end
+
+  // ===========================================================================
+  // Session-end corner cases
+  // ===========================================================================
+  // Every request of these tests must be answered within this many cycles of
+  // its submission, far above a round trip through the 33 to 60-cycle streams
+  localparam longint unsigned ANSWER_LIMIT = 4000;
+
+  // Write bursts and their last W beats at each manager port
+  longint unsigned mgr_aw_count[SIDES];
+  longint unsigned mgr_wlast_count[SIDES];
+
+  initial begin
+    for (int s = 0; s < SIDES; s++) begin
+      mgr_aw_count[s]    = 0;
+      mgr_wlast_count[s] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SIDES; s++) begin
+      if (m_awvalid[s] && m_awready[s]) mgr_aw_count[s]++;
+      if (m_wvalid[s] && m_wready[s] && m_wlast[s]) mgr_wlast_count[s]++;
+    end
+  end
+
+  // Every write burst issued at a manager port has had its last W beat
+  task automatic expect_w_complete(int unsigned side, longint unsigned limit);
+    longint unsigned deadline = now() + limit;
+    while (mgr_wlast_count[side] != mgr_aw_count[side] && now() < deadline) @(posedge clk);
+    if (mgr_wlast_count[side] != mgr_aw_count[side])
+      tl_error($sformatf("side %0d m_axi: %0d write bursts issued, only %0d with their last W beat after %0d cycles", side,
+                         mgr_aw_count[side], mgr_wlast_count[side], limit));
+  endtask
+
+  // Each transaction answered within the limit from its creation
+  task automatic wait_answered(int list[$], longint unsigned limit);
+    foreach (list[i]) begin
+      while (!txns[list[i]].responded && now() < txns[list[i]].t_submit + longint'(limit)) @(posedge clk);
+      if (!txns[list[i]].responded)
+        tl_error($sformatf("no response within %0d cycles of its submission, %s", limit, txn_text(list[i])));
+    end
+  endtask
+
+  // ===========================================================================
+  // CTRL.ENABLE toggled within a round trip of the opening init
+  // ===========================================================================
+  task automatic test_rv_enable_toggle();
+    int              read_x;
+    int              read_y;
+    int              idx;
+    bit              stolen;
+    longint          opened;
+    longint unsigned sent_before;
+    longint unsigned limit;
+    longint unsigned key;
+    defaults();
+    u_watchdog.set_limit(300000);
+    for (int s = 0; s < SIDES; s++) begin
+      stream_delay[s] = 60;
+      mode_now[s]     = MODE_EITHER;
+    end
+    repeat (5) @(posedge clk);
+    rst_n[SIDE_A] <= 1'b1;
+    rst_n[SIDE_B] <= 1'b1;
+    repeat (3) @(posedge clk);
+    link_up <= 1'b1;
+
+    // Both opening inits leave at the end of the quiet time
+    limit = now() + QUIET_CYCLES + 500;
+    while (tx_type_msgs[SIDE_A][MSG_INIT] == 0 && now() < limit) @(posedge clk);
+    if (tx_type_msgs[SIDE_A][MSG_INIT] == 0) tl_error("side 0 sent no opening init");
+    opened = now();
+
+    // A is disabled and enabled again before the peer's init reaches it
+    repeat (5) @(posedge clk);
+    ctrl_enable[SIDE_A] = 1'b0;
+    apb_write(SIDE_A, REG_CTRL, 0);
+    repeat (20) @(posedge clk);
+    ctrl_enable[SIDE_A] = 1'b1;
+    apb_write(SIDE_A, REG_CTRL, 1);
+    $display("MEASURE rv_enable_toggle_enabled %0d cycles after the opening init, one-way delay %0d", now() - opened,
+             stream_delay[SIDE_A]);
+
+    // Read X as soon as B answers A's first init, read Y of the same ID once B answers again
+    limit = now() + 3000;
+    while (tx_type_msgs[SIDE_B][MSG_INIT] < 2 && now() < limit) @(posedge clk);
+    read_x = make(SIDE_B, 1'b0, REGION_MEM, BURST_INCR, 6, 0, 4'b0010, 0, 3, 0);
+    submit(read_x);
+    while (tx_type_msgs[SIDE_B][MSG_INIT] < 3 && now() < limit) @(posedge clk);
+    $display("MEASURE rv_enable_toggle_inits %0d from side 0, %0d from side 1", tx_type_msgs[SIDE_A][MSG_INIT],
+             tx_type_msgs[SIDE_B][MSG_INIT]);
+    read_y = make(SIDE_B, 1'b0, REGION_MEM, BURST_INCR, 6, 0, 4'b0010, 0, 3, 0);
+    submit(read_y);
+    wait_answered('{read_x, read_y}, ANSWER_LIMIT);
+
+    // Y never carries the data of X
+    if (txns[read_y].responded && txns[read_y].got_resp == RESP_OKAY) begin
+      stolen = 1'b1;
+      for (int l = 0; l < 64; l++) begin
+        key = txns[read_x].addr + l;
+        if (rdata_got[longint'(read_y) * 256][8*l+:8] !== exp_byte(SIDE_A, key)) stolen = 1'b0;
+      end
+      if (stolen) tl_error($sformatf("read Y returned the data of the earlier read X of the same ID, X: %s; Y: %s",
+                                     txn_text(read_x), txn_text(read_y)));
+    end
+    $display("MEASURE rv_enable_toggle_answers X %0d, Y %0d", txns[read_x].got_resp, txns[read_y].got_resp);
+    wait_session(20000);
+    repeat (200) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) begin
+      session_uncertain(s);
+      mode_now[s] = MODE_UP;
+    end
+
+    // Both credit views agree: B fills A's NP queue behind a stalled memory
+    mem_stall[SIDE_A] = 1'b1;
+    sent_before = tx_type_msgs[SIDE_B][MSG_NP_RD] + tx_type_msgs[SIDE_B][MSG_NP_WR] + tx_type_msgs[SIDE_B][MSG_NP_DATA];
+    for (int k = 0; k < 14; k++) begin
+      idx = make(SIDE_B, 1'b1, REGION_MEM, BURST_INCR, 2, 8, 4'b0010, 0, k % 8, 0, 1'b1);
+      if (idx >= 0) submit(idx);
+    end
+    for (int k = 0; k < 50; k++) begin
+      idx = make(SIDE_B, 1'b0, REGION_MEM, BURST_INCR, 2, 0, 4'b0010, 0, 8 + k % 8, 0);
+      if (idx >= 0) submit(idx);
+    end
+    repeat (3000) @(posedge clk);
+    $display("MEASURE rv_enable_toggle_np_messages_during_stall %0d (NP queue %0d headers)",
+             tx_type_msgs[SIDE_B][MSG_NP_RD] + tx_type_msgs[SIDE_B][MSG_NP_WR] + tx_type_msgs[SIDE_B][MSG_NP_DATA] -
+             sent_before, RX_NP_HDR);
+    mem_stall[SIDE_A] = 1'b0;
+    wait_quiet(50000);
+    traffic(200, 16, 1, 1, 0, 50);
+    wait_quiet(100000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Posted chunks dropped at a session end, then only reads
+  // ===========================================================================
+  task automatic test_rv_p_drop_stamp();
+    int              big;
+    int              idx;
+    int              reads[$];
+    longint          started;
+    longint unsigned limit;
+    start(200000);
+    for (int s = 0; s < SIDES; s++) stream_delay[s] = 33;
+
+    // A 16-beat posted write, held at tx_axis as soon as its first chunk starts
+    started = tx_start_at[SIDE_A][MSG_P_WR];
+    u_mgr_a.w_lead_pct = 100;
+    big = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 6, 15, 4'b0011, 0, 1, 0, 1'b1);
+    submit(big);
+    limit = now() + 2000;
+    while (tx_start_at[SIDE_A][MSG_P_WR] == started && now() < limit) @(posedge clk);
+    stream_in_ready_pct[SIDE_A] = 0;
+    if (tx_start_at[SIDE_A][MSG_P_WR] == started) tl_error("the posted write never started at tx_axis");
+    wait_done(big, 500);
+    repeat (20) @(posedge clk);
+
+    // Link down with the rest of the transaction still queued; tx_axis is
+    // released once the link is down, so the queue can drain into nothing
+    fork
+      begin
+        wait (link_up == 1'b0);
+        repeat (10) @(posedge clk);
+        stream_in_ready_pct[SIDE_A] = 100;
+      end
+      drop_link(200);
+    join
+
+    // No more posted writes: reads both ways must be answered
+    for (int k = 0; k < 8; k++) begin
+      for (int s = 0; s < SIDES; s++) begin
+        idx = make(s, 1'b0, REGION_MEM, BURST_INCR, 6, 1, 4'b0010, 0, 2 + k % 4, 0);
+        if (idx >= 0) begin
+          submit(idx);
+          reads.push_back(idx);
+        end
+      end
+    end
+    wait_answered(reads, ANSWER_LIMIT);
+    wait_quiet(20000);
+    traffic(200, 16, 1, 1, 0, 50);
+    wait_quiet(100000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // A whole NP write offered to the far completer at a session end
+  // ===========================================================================
+  task automatic test_rv_np_write_offered();
+    int              posted[$];
+    int              np;
+    int              idx;
+    longint unsigned np_before;
+    longint unsigned limit;
+    logic [31:0]     status;
+    start(300000);
+    for (int s = 0; s < SIDES; s++) stream_delay[s] = 33;
+    mem_slow_lat[SIDE_B] = 3000;
+
+    // Posted writes that the far memory takes but answers late
+    for (int k = 0; k < 4; k++) begin
+      idx = make(SIDE_A, 1'b1, REGION_SLOW, BURST_INCR, 6, 1, 4'b0011, 0, 1, 0, 1'b1);
+      submit(idx);
+      posted.push_back(idx);
+    end
+    limit = now() + ANSWER_LIMIT;
+    foreach (posted[i]) while (txns[posted[i]].t_far_issue < 0 && now() < limit) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    // A 16-beat NP write, whole in B's receive queue, waits behind them
+    np_before = rx_type_msgs[SIDE_B][MSG_NP_WR] + rx_type_msgs[SIDE_B][MSG_NP_DATA];
+    np = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 6, 15, 4'b0010, 0, 2, 0, 1'b1);
+    submit(np);
+    while (rx_type_msgs[SIDE_B][MSG_NP_WR] + rx_type_msgs[SIDE_B][MSG_NP_DATA] - np_before < 8 && now() < limit)
+      @(posedge clk);
+    repeat (30) @(posedge clk);
+    if (rx_type_msgs[SIDE_B][MSG_NP_WR] + rx_type_msgs[SIDE_B][MSG_NP_DATA] - np_before < 8)
+      tl_error("the NP write did not reach side 1 whole");
+    if (txns[np].t_far_issue >= 0 || txns[posted[0]].t_far_done >= 0)
+      tl_error("the NP write was not held by the posted-write wait at the session end, so the run checks nothing");
+    drop_link(200);
+
+    // The held write, if issued, completes its burst once the posted B arrive
+    limit = now() + 2 * mem_slow_lat[SIDE_B];
+    foreach (posted[i]) while (txns[posted[i]].parts_done == 0 && now() < limit) @(posedge clk);
+    expect_w_complete(SIDE_B, ANSWER_LIMIT);
+    wait_done(np, ANSWER_LIMIT);
+    $display("MEASURE rv_np_write_offered_far_issue %0s, BRESP %0d, side 1 m_axi bursts %0d and last beats %0d",
+             txns[np].t_far_issue >= 0 ? "issued" : "not issued", txns[np].got_resp, mgr_aw_count[SIDE_B],
+             mgr_wlast_count[SIDE_B]);
+
+    // The next session carries writes at the same manager port
+    traffic(200, 16, 1, 1, 0, 50);
+    wait_quiet(100000);
+    expect_w_complete(SIDE_B, 100);
+    repeat (200) @(posedge clk);
+    apb_read(SIDE_B, REG_STATUS, status);
+    if (status[ST_DRAINING]) tl_error($sformatf("side 1: STATUS.DRAINING still set with nothing left, STATUS %08h", status));
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // The peer restarts in the middle of an NP write's data
+  // ===========================================================================
+  task automatic test_rv_np_write_restart();
+    int              idx;
+    int              list[$];
+    longint          disabled;
+    longint          up;
+    longint unsigned np_before;
+    longint unsigned limit;
+    start(400000);
+    for (int s = 0; s < SIDES; s++) stream_delay[s] = 33;
+
+    for (int round = 0; round < 2; round++) begin
+
+      // Device write of 16 beats whose data trickles in
+      np_before             = tx_type_msgs[SIDE_A][MSG_NP_WR];
+      mgr_valid_pct[SIDE_A] = 2;
+      idx = make(SIDE_A, 1'b1, REGION_DEVICE, BURST_INCR, 6, 15, 4'b0000, 0, 5, 0, 1'b1);
+      submit(idx);
+      limit = now() + 20000;
+      while (tx_type_msgs[SIDE_A][MSG_NP_WR] == np_before && now() < limit) @(posedge clk);
+      if (tx_type_msgs[SIDE_A][MSG_NP_WR] == np_before) tl_error("the NP write never started at tx_axis");
+
+      // B disabled and enabled at once: its init has REPLY 0 while A is up
+      disabled = now();
+      disable_end(SIDE_B, 20);
+      up = now();
+      wait_done(idx, ANSWER_LIMIT + 20000);
+      $display("MEASURE rv_np_write_restart_round_%0d last W beat %0d cycles after the session was up again, BRESP %0d",
+               round, txns[idx].t_wlast - up, txns[idx].got_resp);
+      $display("MEASURE rv_np_write_restart_round_%0d side 1 disabled at %0d, init at %0d, both up by %0d, side 0 init at %0d; side 1 took NP_WR at %0d, NP_DATA last at %0d",
+               round, disabled, tx_start_at[SIDE_B][MSG_INIT], up, tx_start_at[SIDE_A][MSG_INIT],
+               rx_end_at[SIDE_B][MSG_NP_WR], rx_end_at[SIDE_B][MSG_NP_DATA]);
+      if (txns[idx].t_wlast <= up)
+        tl_error("every W beat arrived before the session was up again, so the run checks nothing");
+      if (txns[idx].responded && txns[idx].got_resp != RESP_SLVERR)
+        tl_error($sformatf("NP write cut by the peer's restart answered %0d, expected SLVERR, %s", txns[idx].got_resp,
+                           txn_text(idx)));
+      mgr_valid_pct[SIDE_A] = 100;
+      repeat (300) @(posedge clk);
+      expect_counter(SIDE_B, CNT_MALFORMED, 0, "MALFORMED");
+    end
+
+    // NP credits are whole: device writes that need the full NP data queue
+    for (int k = 0; k < 8; k++) begin
+      idx = make(SIDE_A, 1'b1, REGION_DEVICE, BURST_INCR, 6, 15, 4'b0000, 0, k, 0, 1'b1);
+      if (idx >= 0) begin
+        submit(idx);
+        list.push_back(idx);
+      end
+      idx = make(SIDE_A, 1'b0, REGION_MEM, BURST_INCR, 6, 1, 4'b0010, 0, 8 + k, 0);
+      if (idx >= 0) begin
+        submit(idx);
+        list.push_back(idx);
+      end
+    end
+    wait_answered(list, ANSWER_LIMIT);
+    traffic(200, 16, 1, 1, 0, 50);
+    wait_quiet(100000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // A posted burst cut by CTRL.ENABLE, the session staying down
+  // ===========================================================================
+  task automatic test_rv_posted_cut_down();
+    int              big;
+    int              idx;
+    int              later[$];
+    logic [31:0]     lost;
+    longint unsigned p_before;
+    longint unsigned limit;
+    start(300000);
+    for (int s = 0; s < SIDES; s++) stream_delay[s] = 33;
+
+    // 64 beats of 64 bytes, bufferable, with slow data
+    p_before              = tx_type_msgs[SIDE_A][MSG_P_WR];
+    mgr_valid_pct[SIDE_A] = 3;
+    big = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 6, 63, 4'b0011, 0, 1, 0, 1'b1);
+    submit(big);
+    limit = now() + 20000;
+    while (tx_type_msgs[SIDE_A][MSG_P_WR] == p_before && now() < limit) @(posedge clk);
+    if (tx_type_msgs[SIDE_A][MSG_P_WR] == p_before) tl_error("the posted burst never started at tx_axis");
+
+    // A disabled after the first chunk, and kept disabled
+    for (int s = 0; s < SIDES; s++) begin
+      mode_now[s] = MODE_EITHER;
+      session_uncertain(s);
+    end
+    ctrl_enable[SIDE_A] = 1'b0;
+    apb_write(SIDE_A, REG_CTRL, 0);
+    repeat (20) @(posedge clk);
+    mode_now[SIDE_A] = MODE_DOWN;
+
+    // Chunks of the burst may be discarded, so none of its beats is required
+    repeat (20) @(posedge clk);
+    drop_p_track(big);
+    keep_unsent(big, txns[big].len + 1);
+
+    // The rest of the data at full rate, then later writes of other IDs
+    mgr_valid_pct[SIDE_A] = 100;
+    for (int k = 0; k < 6; k++) begin
+      idx = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 6, 1, k[0] ? 4'b0011 : 4'b0010, 0, 2 + k, 0, 1'b1);
+      submit(idx);
+      later.push_back(idx);
+    end
+    later.push_front(big);
+    wait_answered(later, ANSWER_LIMIT);
+    counter(SIDE_A, CNT_P_LOST, lost);
+    $display("MEASURE rv_posted_cut_down burst answered %0s %0d, P_LOST %0d", txns[big].responded ? "with" : "without",
+             txns[big].got_resp, lost);
+    repeat (500) @(posedge clk);
+
+    // Enabled again, the pair carries on
+    mode_now[SIDE_A]    = MODE_EITHER;
+    mode_now[SIDE_B]    = MODE_EITHER;
+    ctrl_enable[SIDE_A] = 1'b1;
+    apb_write(SIDE_A, REG_CTRL, 1);
+    wait_session(20000);
+    repeat (4) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) begin
+      session_uncertain(s);
+      mode_now[s] = MODE_UP;
+    end
+    wait_quiet(50000);
+    traffic(200, 16, 1, 1, 0, 50);
+    wait_quiet(100000);
+    finish_test(1'b0);
+  endtask
