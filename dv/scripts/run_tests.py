@@ -19,8 +19,11 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 VERILATOR_FLAGS = [
     "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique",
-    "-Irtl", "-Idv/tb", "-CFLAGS", os.environ.get("PYL_SIM_OPT", "-O1"), "--output-split", "20000",
+    "-Irtl", "-Idv/tb", "--output-split", "20000",
 ]
+# The transaction layer's benches expand every waiting test task in full, so
+# their C++ takes many minutes to optimize while their runs take seconds
+BENCH_SIM_OPT = {"tl": "-O0", "tl_sys": "-O0"}
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
@@ -59,7 +62,8 @@ def build(bench, build_dir, jobs, coverage=False):
     if not (bench / f"{top}.sv").exists():
         tops = sorted(p.stem for p in bench.glob("tb_*.sv"))
         top = tops[0]
-    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+    opt = os.environ.get("PYL_SIM_OPT", BENCH_SIM_OPT.get(bench.name, "-O1"))
+    flags = VERILATOR_FLAGS + ["-CFLAGS", opt] + (COVERAGE_FLAGS if coverage else [])
     cmd = ["verilator", *flags, "-j", str(jobs), "--top-module", top,
            "-f", str(bench / "tb.f"), "-Mdir", str(build_dir), "-o", "sim"]
     log = build_dir.parent / f"{bench.name}.build.log"
