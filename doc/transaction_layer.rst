@@ -536,6 +536,7 @@ The rules are enforced at four places, as listed below.
        after those have left, unless relaxed. Stamps are counts modulo 2^16,
        and an entry that reaches the head of its queue while fewer than 2^15
        P messages have started since it was queued is judged correctly. A P
+       message dropped from the queue at a session end counts as left. A P
        message leaves whenever it has credit, whatever waits in the NP queue,
        and a CPL never waits for an NP
    * - Receiver
@@ -814,9 +815,11 @@ this end is reset, and when the peer restarts (section 8.1). At a session end:
   a write that the completer has already started to issue;
 - transactions already issued at the manager port are marked stale, their
   responses are taken from the fabric, as AMBA AXI4 requires, and discarded.
-  So are the non-posted requests that the receiver had already handed to the
+  So are the non-posted reads that the receiver had already handed to the
   completer, or was offering to it, at the session end: they are still issued,
-  because the completer may have started them, and marked stale;
+  because the completer may have started them, and marked stale. A
+  non-posted write whose first message the completer had not taken is
+  dropped whole with the receive NP queue, so its W burst never starts;
 - the peer's credits are cleared until its next init.
 
 The P messages sent in the ended session whose header credits had not come

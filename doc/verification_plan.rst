@@ -468,6 +468,20 @@ the NAKed flit waits. The same properties are written as concurrent SVA in
 ``formal/pyl_sva_*.sv``, which are bound into the unit, peer and top-level
 benches.
 
+For the transaction layer, ``make formal`` proves three units with a package
+that shortens the quiet time and the credit-update bound to four cycles and
+keeps the shipped widths. The requester's FIFO (no overflow, ready with room,
+valid and count equal to its contents, head data and data held under a
+stall) is proved unbounded by ABC ``pdr`` at depths 1, 3 and 4. The
+transmitter's peer credit counts are proved unbounded except two properties
+(the control message held until taken, and a credit update owed after a
+freeing), which ``pdr`` leaves undecided after ten minutes and which are
+checked to 20 cycles. The assumed peer grants at most 255 headers and 2,048
+data slots. The receiver's session handshake is proved unbounded with a peer
+that sends inits at least four cycles apart. Each proof has a cover task, and
+its properties are also bound as SVA into the unit benches ``tl_req``,
+``tl_tx`` and ``tl_rx``.
+
 ``make mutants`` applies each one-line fault of ``dv/mutants.tsv`` to a copy of
 the RTL and runs the test named in its row, or every test of the row's unit
 bench where no test is named. The faults are deliberate test bugs, never part
@@ -601,63 +615,62 @@ Each open issue is listed below with its reason. The list is kept equal to
    * - Murphi models
      - They leave out time, flit contents and the replay count, and the
        replay model runs near its five-minute limit on a loaded host.
-   * - ``tl/t1_reset_tags`` fails (hang)
-     - After a reset of one end, the other end's completer treats every
-       transaction it takes while reads of the ended session are still
-       outstanding as stale, because its drain flag lasts until the manager
-       port is idle. Since an init is answered without waiting for that
-       drain, the first reads of the new session reach it behind the slow
-       stale reads, their completions are discarded, and they are never
-       answered. The completer needs to mark stale only what the receiver
-       handed over before the session end
-   * - Transaction layer timing and area
-     - ``make synth-tl`` measured 777,625 cells and a worst setup slack of
-       -442.2 ps at the slow corner before placement (hold +72.6 ps slow,
-       +19.1 ps fast), so the layer misses its 333 MHz clock. The worst paths
-       run from ``rx_axis_tvalid_i`` through the receiver's room check to the
-       P queue's pointers (68 cells deep) and from the requester's AR FIFO to
-       its arrival FIFO (89 cells deep). The transmit queues (about 110,000
-       cells each), the receive NP queue (102,000), the completer (107,000)
-       and the requester's tag table (92,000) keep their storage in flops
-       with wide multiplexers. These units need pipelining and RAM-based
-       storage before a layout
-   * - Transaction layer crossings report
-     - The crossings section of ``make synth-tl`` reports 683 paths because
-       the layer's units keep their sub-modules as instances in synthesis,
-       so it counts paths between sub-modules of one unit. The unit-output
-       rule itself is checked by ``make elab``, which finds no crossing
-   * - Transaction layer sign-off not run
-     - The layer has no layout and is not yet in ``make coverage`` or
-       ``make formal``. Its proofs and coverage join once it is feature
-       complete and meets its clock
+   * - Transaction layer layout not run
+     - ``make synth-tl`` measured 378,252 cells, a worst setup slack of
+       +645.8 ps and a worst hold slack of +54.1 ps at the slow corner before
+       placement (+1,386.6 ps and +0.4 ps at the fast corner), with no path
+       through a unit. Each of the layer's four large units is past 40,000
+       cells (the requester 119,796, the completer 106,137, the transmitter
+       79,782, the receiver 65,678), and their layouts were not run. The fast
+       corner's hold slack of +0.4 ps before placement leaves no margin, and
+       timing repair in a layout is expected to add hold buffers
    * - Transaction layer Murphi model
      - ``model/tl.m`` passes with the specification's session rules, but with
        one disturbing event per run, the quiet time as an untimed abstraction,
        no liveness pass, and without non-posted writes, the relaxed bit,
-       multi-chunk writes and data credits (Poissy-LL Model Check, section 7)
+       multi-chunk writes and data credits (Poissy-LL Model Check, section 7).
+       It does not model the ``P_HELD`` field of the init
    * - Quiet time bound
      - The 1,024-cycle quiet time after a reset of one end assumes that a
        message and its answer cross the transport within that time. A link
-       that retrains in between can exceed it, and the layer has no check
+       that retrains in between can exceed it, and so can a lost flit with no
+       flit after it, which the link recovers only by its replay timeout
+       (design-review row T20). The layer has no check
    * - Lost posted writes
      - A posted write lost in the transport at a session end lets the posted
        writes queued after it arrive in the next session, so a flag can land
-       without its data. ``P_LOST`` therefore counts data loss, and software
-       must treat it so
+       without its data (design-review row T14). ``P_LOST`` therefore counts
+       data loss, and software must treat it so
    * - Credits of dropped messages
      - A write that a new request of its class ends (section 4.4 of the layer's
        specification) is dropped after it entered the receive queue, and its
        credits do not come back to the peer in that session
-   * - Non-posted writes cut by a session end
-     - The requester answers the rest of a split read cut by a session end
-       locally, but the same case for a non-posted write burst has no test,
-       and its later transactions may be sent in the next session
-   * - Message held at a session end
-     - A request already offered on the requester's NP port at a session end
-       is taken by the transmitter after it and sent in the next session. The
-       requester answers it with ``SLVERR`` and keeps its tag retired until
-       its late completion is dropped, so no data is corrupted, but the
-       message crosses the session end
+   * - Stamp range
+     - An NP or CPL entry that waits while 2^15 or more posted messages
+       start, about 100 us of small posted writes behind an NP write held
+       without credit, is judged unsatisfied for good and stops its class
+       (design-review row T15). No run reaches the range
+   * - Posted burst while the session is down
+     - The transmit P queue keeps the chunks of a posted burst cut by a
+       session end. A burst longer than the queue then holds ``WREADY`` low
+       until a session comes back, so later writes wait instead of being
+       answered ``SLVERR`` (design-review row T19). ``tl/p_burst_down`` and
+       ``tl/rv_posted_cut_down`` fail for this reason. The specification
+       needs a rule for the chunks that do not fit
+@OPEN_ROWS@   * - Session rules the specification leaves open
+     - The review of the session rules (Poissy-LL Design Review, section 4.4)
+       listed points on which the specification gives no rule that
+       verification needs, among them the largest grant, whether dropped
+       messages free credit, a credit update queued at a session end and the
+       update bound for credit freed while the session is down. The benches
+       check neither the 24-cycle update bound nor the quarter-capacity
+       trigger of section 6.2, only that counts never fall and that no
+       update goes out without a freeing
+   * - ``tl_sys`` session ends
+     - The system bench ends sessions only by a reset of one end, with the
+       far side lossy and the outcome of each outstanding transaction left
+       open. Link drops without a reset and ``CTRL.ENABLE`` cuts are run
+       only in ``dv/tl``
    * - CI time
      - ``.ci/run`` took 30 minutes on the 8-core build host while a layout ran
        beside it, with 117 minutes of processor time, so it needs about an hour
@@ -844,6 +857,53 @@ The tests are listed below. Each is one line of ``dv/tl/tests.txt``.
    * - ``np_write_pair``
      - Two non-posted writes of different IDs completing back to back,
        each answered within 500 cycles
+   * - ``np_cut_link_256``, ``np_cut_link_64``, ``np_cut_enable_256``,
+       ``np_cut_enable_64``, ``np_cut_reset_256``, ``np_cut_reset_64``
+     - Split non-posted reads and writes of 256 and 64 beats cut by a link
+       drop, ``CTRL.ENABLE`` cleared or a reset of the far end. No part of a
+       burst is sent after the session end that cut it, the rest is answered
+       ``SLVERR`` with its W beats taken, and a burst with no part sent may
+       be carried whole
+   * - ``t1_reset_mix_a``, ``t1_reset_mix_b``
+     - Reset of one end while both ends wait on slow far targets, so the
+       stale transactions outlast the quiet time. The first reads of the new
+       session are answered with their own data
+   * - ``malformed``
+     - Malformed messages of the kinds of section 4.4 injected after valid
+       traffic, each counted once as ``MALFORMED`` with ``PROTO_ERR`` raised
+   * - ``p_kept_link``, ``p_kept_enable``, ``p_kept_reset``
+     - Posted writes waiting for credit in the transmit P queue at a session
+       end are kept and land in the next session, and ``P_LOST`` grows by
+       the posted messages whose credit had not come back
+   * - ``np_write_after_down``
+     - Non-posted writes accepted in a session while the data of writes
+       accepted during the preceding session-down time still arrives. They
+       are carried
+   * - ``stale_cpl_drop``
+     - Link drops at every cycle offset from the far issue of a read, so one
+       drop meets the completion that the far completer is closing. No
+       completion of the ended session follows the new init
+   * - ``p_burst_down``
+     - A 256-beat posted burst accepted just before the link drops, then a
+       non-posted write while the session is down, answered at once
+   * - ``rv_enable_toggle``
+     - ``CTRL.ENABLE`` cleared and set within a round trip of the opening
+       init, then reads of one ID at the peer. No read returns another's
+       data, and the credit counts of the two ends agree
+   * - ``rv_p_drop_stamp``
+     - A posted transaction cut after two of its chunks, then reads both
+       ways with no further posted write, each answered in time
+   * - ``rv_np_write_offered``
+     - A whole 16-beat non-posted write waiting at the far completer behind
+       the posted-write wait when the link drops. The far W burst is never
+       left open
+   * - ``rv_np_write_restart``
+     - A slow non-posted write cut by a peer restart. Its later W beats are
+       taken and discarded and the far end counts no ``MALFORMED``
+   * - ``rv_posted_cut_down``
+     - A slow 64-beat posted burst cut by ``CTRL.ENABLE`` cleared, the end
+       left disabled. The burst and later writes are answered within 4,000
+       cycles
 
 7.4 Corner cases
 ----------------

@@ -142,6 +142,7 @@ The table below gives the latest result of every make target.
 | `make mutants` | yes | 55 of 60 killed, four proved equivalent, one (M53) waived on its reason |
 | `make model` | no | Both Murphi models passed when last run (3,732,136 and 2,176,789 states, Poissy-LL Model Check, section 3), and they have not changed since |
 | `make synth` | no | 169,609 cells, no failing path, no path through a unit (below) |
+| `make synth-tl` | no | Transaction layer: 378,252 cells, no failing path, no path through a unit |
 | `make pnr` | no | 9 of 11 units clean, 2 not finished (below) |
 | `make gatesim` | no | PASS, two netlist instances, 300 messages each way with a width change |
 
@@ -208,7 +209,7 @@ each was timed on its last finished stage with placement parasitics.
 
 | Unit | Cells at synthesis, macros | Core area (um2) | Last stage | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Attempts and outcome |
 |---|---|---|---|---|---|---|---|---|
-| `pyl_tx_packer` | 51,884, 0 | 18,415 | global route | 391.9 | 80.0 | 650.3 | 22.7 | Two. The first missed the flit output budget (-136 ps). The second, with the registered flit output, was stopped at the start of detailed routing. |
+| `pyl_tx_packer` | 51,884, 0 | 18,415 | global route | 391.9 | 80.0 | 650.3 | 22.7 | Three. The first missed the flit output budget (-136 ps). The second, with the registered flit output, was stopped at the start of detailed routing. The third, from synthesis, routed globally with no overflow and 369.9 ps of clock slack in the flow's own report, and its detailed routing was killed by the kernel for memory (17.8 GB) at 80% of the first pass with 15,510 violations, while tests ran beside it. |
 | `pyl_rx_decoder` | 37,884, 0 | 18,532 | global route | 621.7 | 57.7 | 767.3 | 20.4 | Two, both stopped in detailed routing. The second, resumed once from its global route, reached 60% of the first pass with 3,936 violations at 12.5 GB and was stopped so that two smaller units could route. |
 
 `make gatesim` (outside CI) ran two instances of the synthesized netlist of
@@ -241,9 +242,10 @@ by the requester. It is usable alone, on any transport that delivers messages
 of 1 to 16 slots exactly once and in order while its `link_up_i` is high, and
 `pyl_link` gives that signal on its new output `link_up_o`. Its file list is
 `rtl/pyl_tl.f`, its specification `doc/transaction_layer.rst` and its register
-header `sw/pyl_tl_regs.h`. The layer is not yet released: its known issues
-below include hangs and a data loss in reset corners, and it misses its clock
-at synthesis.
+header `sw/pyl_tl_regs.h`. Every feature of its specification is built and
+passes its tests, and `make synth-tl` meets the 333 MHz clock. The layer is
+not released: it has no layout yet, and the known issues below include a hang
+and an ordering case at session ends.
 
 ```
               +---------------------------- pyl_tl -----------------------------+
@@ -290,26 +292,36 @@ delay, except where the run is in `dv/tl`.
 | Figure | Target | Measured | Run |
 |---|---|---|---|
 | 128-byte posted writes, one direction | at least 45 bytes a cycle | 52.2 | `tl_sys/tput_write` |
-| 128-byte reads, one direction | at least 45 bytes a cycle | 48.4 | `tl_sys/tput_read` |
+| 128-byte reads, one direction | at least 45 bytes a cycle | 48.0 | `tl_sys/tput_read` |
 | AR or AW handshake to first slot at `tx_axis` | at most 4 cycles | 4 | `tl_sys/latency` |
-| Last request slot at `rx_axis` to `ARVALID` or `AWVALID` | at most 4 cycles | 4 | `tl_sys/latency` |
+| Last request slot at `rx_axis` to `ARVALID` or `AWVALID` | at most 4 cycles | 3 | `tl_sys/latency` |
 | Last R beat to first completion slot at `tx_axis` | at most 4 cycles | 4 | `tl_sys/latency` |
-| Last completion slot at `rx_axis` to `RVALID` or `BVALID` | at most 4 cycles | 3 | `tl_sys/latency` |
-| Units but the registers gated after the last response or message | within 16 cycles | 0 to 3 | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
+| Last completion slot at `rx_axis` to `RVALID` or `BVALID` | at most 4 cycles | 4 | `tl_sys/latency` |
+| Units but the registers gated after the last response or message | within 16 cycles | 0 to 2 | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
 | Messages after the traffic stops | at most one credit update | 0 | `tl_sys/idle_standby` |
-| Link standby after the last response, end A and B | report | 302 and 257 cycles | `tl_sys/idle_standby` |
+| Link standby after the last response, end A and B | report | 283 to 319 and 293 to 363 cycles | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
 | Mixed traffic both ways with byte errors, flit corruption, a width change and standby | no loss, duplicate, ordering violation or hang | none | `tl_sys/mixed_noisy` |
 
-`make elab` checks the layer as it checks the link, and `make mutants` runs
-its 30 rows (M33 to M64 of `dv/mutants.tsv`). The layer is not yet part of
-`make coverage` and `make formal`. `make model` runs its Murphi model
-(`model/tl.m`, outside CI), and `make synth-tl` synthesizes and times it.
+`make synth-tl` (outside CI) synthesized the whole layer for ASAP7 with its
+RAM banks in fakeram and fakeregfile macros: 378,252 cells, worst setup slack
++645.8 ps and worst hold slack +54.1 ps at the slow corner (+1,386.6 ps and
++0.4 ps at the fast corner) with the 3,000 ps clock, before placement. The
+worst path runs from `rx_axis_tvalid_i` into the receive P queue's RAM write
+data, and its report lists no timed path that enters and leaves one unit.
+
+`make elab` checks the layer as it checks the link. `make coverage` measures
+the layer's RTL from its own benches (99.7% of line points, 99.5% of branch
+points, every cover point hit), `make formal` proves its requester FIFO,
+transmit credit counts and receive session rules (`formal/`), and
+`make mutants` runs its 30 rows (M33 to M64 of `dv/mutants.tsv`). `make model`
+runs its Murphi model (`model/tl.m`, outside CI).
 
 ### Known issues
 
 The transaction layer's open items are listed in the Poissy-LL Verification
-Plan, section 6 (Known issues). In short: `make synth-tl` measures 777,625
-cells and -442 ps of setup slack at the slow corner, so the layer misses its
-clock and its flop-based queues are far too large, the layer has no layout,
-coverage or formal run yet, and the reset and session corners listed there
-are open.
+Plan, section 6 (Known issues), and the runs that fail in
+`dv/known_failures.txt`. In short: the layer has no layout, a posted burst
+longer than the transmit P queue stalls the write port while the session is
+down, a long wait behind a stalled class can pass the stamp range and stop
+that class, posted writes kept across a session end can land after a lost
+one, and several session corners found by review are open.
