@@ -739,8 +739,12 @@ are listed below.
      - Both flags clear. For ``QUIET_CYCLES`` (1,024) cycles after the reset
        every received message is dropped and nothing is sent, then a new
        attempt starts
-   * - Rise of ``link_up_i``, ``CTRL.ENABLE`` set
+   * - Rise of ``link_up_i`` while ``CTRL.ENABLE`` is set
      - New attempt with both flags clear
+   * - ``CTRL.ENABLE`` set
+     - Both flags clear. For ``QUIET_CYCLES`` cycles every received message
+       is dropped and nothing is sent, as after a reset, then a new attempt
+       starts. Setting it again within the quiet time restarts the count
    * - New attempt, ``link_up_i`` high and ``CTRL.ENABLE`` set
      - Send init with ``REPLY`` equal to ``INIT_RECEIVED``, set ``INIT_SENT``
    * - Init received with ``REPLY`` 0 while the session is down
@@ -759,7 +763,8 @@ are listed below.
      - End the session, clear both flags, send nothing until a new attempt
    * - ``CTRL.ENABLE`` cleared
      - End the session, clear both flags, send nothing until
-       ``CTRL.ENABLE`` is set
+       ``CTRL.ENABLE`` is set. Every init received while it is clear is
+       dropped
 
 When both ends start together, both send init with ``REPLY`` 0, each answers
 the other's, goes up, and ignores the answer that follows. When one end
@@ -785,6 +790,18 @@ its non-posted requests meanwhile get no completion until its completion timer
 answers them. A peer that sent its init while this end was disabled waits for
 it, and answers the init that this end sends when it is enabled, so neither
 end needs to keep an init across ``CTRL.ENABLE``.
+
+The quiet time that follows the setting of ``CTRL.ENABLE`` is needed when the
+enable is cleared and set again within a round trip of an init of this end.
+The peer may answer that init and open a session in which it sends requests.
+Without the quiet time, this end would take the peer's own opening init into
+its new attempt and come up, while the peer would take the init of the new
+attempt as a restart and start another session. The two ends would then be in
+different sessions, and a completion of the first could be matched to a reused
+tag of the second. During the quiet time the answer and the requests of that
+session are dropped, and the init that follows ends the peer's session. An init that was requested from the transmitter
+before the enable was cleared can still be sent in the first cycles of the
+quiet time, and it does not count as sent.
 
 8.2 Session end
 ---------------
@@ -861,6 +878,11 @@ to be reset with transactions outstanding. The other end answers its own
 outstanding non-posted transactions with ``SLVERR`` and discards their late
 responses, so a tag reused after the reset is never matched to an old
 completion.
+
+The peer sees ``CTRL.ENABLE`` cleared and set again as it sees a reset of this
+end. The same quiet time follows, and the peer's session ends at the init sent
+after it. This end keeps its ports and the work of the old session, which is
+ended as in section 8.2.
 
 9 Errors
 ========
@@ -946,7 +968,8 @@ The registers are listed below. Reset values are hexadecimal.
      - CTRL
      - RW
      - 00000001
-     - [0] ENABLE
+     - [0] ENABLE (clearing it ends the session, setting it starts the quiet
+       time of section 8.1 and then a new attempt)
    * - 0x008
      - STATUS
      - RO

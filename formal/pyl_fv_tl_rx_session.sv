@@ -174,7 +174,9 @@ module pyl_fv_tl_rx_session
       granted_q      <= 1'b0;
       quiet_q        <= '0;
     end else begin
-      if (quiet_q != QUIET_W'(QUIET_CYCLES)) begin
+      if (enable_i && !enable_q) begin
+        quiet_q <= '0;
+      end else if (quiet_q != QUIET_W'(QUIET_CYCLES)) begin
         quiet_q <= quiet_q + 1'b1;
       end
       link_q      <= link_up_i;
@@ -291,8 +293,10 @@ module pyl_fv_tl_rx_session
       ap_cap_down : assert (!peer_cap_valid || !up_q || session_end);
       ap_freed_up : assert (!peer_freed_valid || session_up || session_end);
       ap_up_granted : assert (!session_up || granted_q || peer_cap_valid);
+      ap_cap_enabled : assert (!peer_cap_valid || enable_q);
 
-      // Quiet after reset, nothing sent and no init taken
+      // Quiet after reset and after the enable is set, nothing sent and no
+      // init taken
       ap_quiet : assert ((quiet_q == QUIET_W'(QUIET_CYCLES))
                          || !(init_send || init_received || peer_cap_valid));
 

@@ -84,7 +84,9 @@ module pyl_sva_tl_rx_session
       granted_q        <= 1'b0;
       quiet_q          <= '0;
     end else begin
-      if (quiet_q != QUIET_W'(QUIET_CYCLES)) begin
+      if (enable_i && !enable_q) begin
+        quiet_q <= '0;
+      end else if (quiet_q != QUIET_W'(QUIET_CYCLES)) begin
         quiet_q <= quiet_q + 1'b1;
       end
       link_q      <= link_up_i;

@@ -91,12 +91,29 @@ module pyl_tl_rx_session
   credit_cnt_t own_freed_q, own_freed_d;
 
   // ===========================================================================
-  // Quiet time after reset
+  // Edges
   // ===========================================================================
+  logic link_rise, link_fall, enable_rise, enable_fall;
+  logic link_change;
+
+  assign link_rise   = link_up_i && !link_up_q;
+  assign link_fall   = !link_up_i && link_up_q;
+  assign enable_rise = enable_i && !enable_q;
+  assign enable_fall = !enable_i && enable_q;
+  assign link_change = link_rise || link_fall || enable_rise || enable_fall;
+
+  // ===========================================================================
+  // Quiet time after reset and after CTRL.ENABLE is set
+  // ===========================================================================
+  // Setting the enable restarts the count, so an answer to an init sent
+  // before the enable was cleared arrives inside the quiet time and is dropped
   always_comb begin
     quiet_d       = quiet_q;
     quiet_count_d = quiet_count_q;
-    if (quiet_q) begin
+    if (enable_rise) begin
+      quiet_d       = 1'b1;
+      quiet_count_d = '0;
+    end else if (quiet_q) begin
       quiet_count_d = quiet_count_q + 1'b1;
       if (quiet_count_q == QUIET_W'(QUIET_CYCLES - 1)) quiet_d = 1'b0;
     end
@@ -105,8 +122,6 @@ module pyl_tl_rx_session
   // ===========================================================================
   // Handshake
   // ===========================================================================
-  logic link_rise, link_fall, enable_rise, enable_fall;
-  logic link_change;
   logic init_in;
   logic restart;
   logic ignored;
@@ -116,14 +131,8 @@ module pyl_tl_rx_session
   logic send;
   logic drained;
 
-  assign link_rise = link_up_i && !link_up_q;
-  assign link_fall = !link_up_i && link_up_q;
-  assign enable_rise = enable_i && !enable_q;
-  assign enable_fall = !enable_i && enable_q;
-  assign link_change = link_rise || link_fall || enable_rise || enable_fall;
-
-  // Peer init, dropped during the quiet time
-  assign init_in = init_valid_i && !quiet_q;
+  // Peer init, dropped during the quiet time and while disabled
+  assign init_in = init_valid_i && !quiet_q && enable_q && enable_i;
   assign restart = init_in && session_up_q && !init_hdr_i.reply;
   assign ignored = init_in && session_up_q && init_hdr_i.reply;
 
@@ -336,7 +345,8 @@ module pyl_tl_rx_session
   `PYL_ASSERT(a_up_needs_flags, session_up_o |-> init_sent_q && init_received_q)
   `PYL_ASSERT(a_send_pulse, init_send_o |=> !init_send_o)
   `PYL_ASSERT(a_send_while_down, init_send_o |-> !session_up_o)
-  `PYL_ASSERT(a_quiet_sends_nothing, quiet_q |-> !init_send_o && !pending_q)
+  // A request made before the enable was cleared may still go out, stale
+  `PYL_ASSERT(a_quiet_sends_nothing, quiet_q |-> !init_send_o && (!pending_q || stale_q))
   `PYL_ASSERT(a_up_owes_nothing, session_up_o |-> !answer_owed_q)
   `PYL_ASSERT(a_end_pulse, session_end_o |-> !session_up_o)
   `PYL_ASSERT_KNOWN(a_known, {session_up_o, session_end_o, init_send_o, busy_o})
@@ -345,5 +355,6 @@ module pyl_tl_rx_session
   `PYL_COVER(c_answer_after_own, send_answer)
   `PYL_COVER(c_init_in_quiet, init_valid_i && quiet_q)
   `PYL_COVER(c_init_while_disabled, init_valid_i && !enable_q)
+  `PYL_COVER(c_enable_in_quiet, enable_rise && quiet_q)
 
 endmodule
