@@ -37,7 +37,7 @@ FORMAL_SVA_FILE_tl_tx   := formal/pyl_sva_tl_tx_credit.sv
 FORMAL_SVA_FILE_tl_rx   := formal/pyl_sva_tl_rx_session.sv
 FORMAL_SVA_TESTS_tl_req := split_chunk_random session_end_midtraffic reset_midtraffic
 FORMAL_SVA_TESTS_tl_tx  := random_mix credit_updates init session_end reset_midtraffic
-FORMAL_SVA_TESTS_tl_rx  := rx_random rx_session rx_enable rx_reset
+FORMAL_SVA_TESTS_tl_rx  := rx_random rx_session rx_enable rx_reset rx_enable_quiet
 FORMAL_SVA_FLAGS        := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
                            --x-assign unique --x-initial unique -Irtl -Idv/tb -CFLAGS -O1 -j 2
 

@@ -14,6 +14,7 @@ module tb_tl_rx;
   logic        rst_n;
   logic [63:0] cycle;
   longint      release_cycle;
+  longint      enable_cycle;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -558,6 +559,9 @@ module tb_tl_rx;
                   1'b0);
       end
 
+      // CTRL.ENABLE set starts the quiet time again from the next cycle
+      if (enable && !enable_q) enable_cycle = longint'(cycle) + 1;
+
       // Transmitter answers an init request
       if (init_send) begin
         init_requests++;
@@ -568,6 +572,10 @@ module tb_tl_rx;
         if (longint'(cycle) < release_cycle + QUIET_CYCLES) begin
           fail($sformatf("init requested %0d cycles after reset, within the quiet time",
                          longint'(cycle) - release_cycle));
+        end
+        if (longint'(cycle) < enable_cycle + QUIET_CYCLES) begin
+          fail($sformatf("init requested %0d cycles after CTRL.ENABLE set, within the quiet time",
+                         longint'(cycle) - enable_cycle));
         end
       end
 
@@ -821,10 +829,14 @@ module tb_tl_rx;
     end
   endtask
 
-  // Cycles left of the quiet time after the last reset
+  // Cycles left of the quiet time after the last reset or CTRL.ENABLE set,
+  // counting an enable set at this negedge and not yet seen by the design
   function automatic int quiet_left();
+    longint start;
     longint left;
-    left = release_cycle + QUIET_CYCLES - longint'(cycle);
+    start = release_cycle > enable_cycle ? release_cycle : enable_cycle;
+    if (rst_n && enable && !enable_q && longint'(cycle) + 1 > start) start = longint'(cycle) + 1;
+    left = start + QUIET_CYCLES - longint'(cycle);
     return left > 0 ? int'(left) : 0;
   endfunction
 
@@ -1415,18 +1427,19 @@ module tb_tl_rx;
     final_checks(1'b0);
   endtask
 
-  // Peer's init while disabled, then kept across the enable, and an init
-  // request made stale by an enable edge before the transmitter answers it
+  // Peer's init dropped while disabled, and an init request made stale by an
+  // enable edge before the transmitter answers it
   task automatic test_enable();
     wait_cycles(QUIET_CYCLES);
     expect_no_init(60);
     expect_state(1'b0, 1'b0, 1'b0);
     send_init(1'b0);
     wait_quiet();
-    expect_state(1'b0, 1'b0, 1'b1);
+    expect_state(1'b0, 1'b0, 1'b0);
+    if (count_peer_cap != 0) fail("peer init taken while disabled");
     expect_no_init(20);
 
-    // The peer's init is not kept across the enable, and the peer answers
+    // Enabled after the quiet time, the peer answers
     @(negedge clk);
     enable = 1'b1;
     bring_up();
@@ -1442,14 +1455,14 @@ module tb_tl_rx;
     if (count_end != 1) fail("no session end on CTRL.ENABLE cleared");
     send_init(1'b0);
     wait_quiet();
-    expect_state(1'b0, 1'b0, 1'b1);
+    expect_state(1'b0, 1'b0, 1'b0);
     expect_no_init(40);
 
     // Stale request: the enable drops and rises before init_sent
     init_sent_delay = 30;
     @(negedge clk);
     enable = 1'b1;
-    repeat (40) begin
+    repeat (quiet_left() + 40) begin
       if (init_requests != init_checked) break;
       @(posedge clk);
     end
@@ -1616,6 +1629,58 @@ module tb_tl_rx;
              delivered_np, count_malformed);
   endtask
 
+  // Quiet time after CTRL.ENABLE is set: the late answer to the init sent
+  // before the enable was cleared, a new init of the peer and its requests
+  // are all dropped, and an enable set again within the quiet time restarts it
+  task automatic test_enable_quiet();
+    int peer_cap_before;
+    bring_up();
+    random_traffic(200, 0);
+    wait_quiet();
+
+    @(negedge clk);
+    enable = 1'b0;
+    wait_quiet();
+    model_session_end();
+    expect_state(1'b0, 1'b0, 1'b0);
+    expect_no_init(20);
+
+    // Everything of the peer dropped within the quiet time
+    @(negedge clk);
+    enable = 1'b1;
+    peer_cap_before = count_peer_cap;
+    wait_cycles(100);
+    send_init(1'b1);
+    send_outside_session();
+    send_init(1'b0);
+    wait_stream();
+    expect_state(1'b0, 1'b0, 1'b0);
+    if (count_peer_cap != peer_cap_before) fail("peer init taken during the quiet time");
+    if (quiet_left() == 0) fail("quiet time over before the checks");
+
+    // Enable cleared and set again half way, the quiet time starts again
+    wait_cycles(QUIET_CYCLES / 2 - 200);
+    @(negedge clk);
+    enable = 1'b0;
+    wait_cycles(5);
+    @(negedge clk);
+    enable = 1'b1;
+    wait_cycles(QUIET_CYCLES - 100);
+    send_init(1'b0);
+    wait_stream();
+    expect_state(1'b0, 1'b0, 1'b0);
+    if (count_peer_cap != peer_cap_before) fail("peer init taken during the restarted quiet time");
+    if (init_requests != init_checked) fail("init requested during the quiet time");
+
+    // The new attempt opens with both flags clear
+    bring_up();
+    random_traffic(200, 0);
+    final_checks(1'b1);
+    if (count_start != 2 || count_end != 1) begin
+      fail($sformatf("%0d session starts and %0d ends, expected 2 and 1", count_start, count_end));
+    end
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1662,6 +1727,7 @@ module tb_tl_rx;
     else if (test_name == "rx_enable") test_enable();
     else if (test_name == "rx_cpl_rate") test_cpl_rate();
     else if (test_name == "rx_dropped_write") test_dropped_write();
+    else if (test_name == "rx_enable_quiet") test_enable_quiet();
     else fail("unknown test");
 
     if (errors == 0) $display("PASS %s", test_name);
