@@ -137,6 +137,7 @@ module pyl_fv_tl_rx_session
   logic [END_BOUND-1:0] cause_q;
   logic                 peer_init_q;
   logic                 opened_q;
+  logic                 old_open_q;
   logic                 granted_q;
   logic [QUIET_W-1:0]   quiet_q;
   logic                 open_init;
@@ -171,6 +172,7 @@ module pyl_fv_tl_rx_session
       cause_q        <= '0;
       peer_init_q    <= 1'b0;
       opened_q       <= 1'b0;
+      old_open_q     <= 1'b0;
       granted_q      <= 1'b0;
       quiet_q        <= '0;
     end else begin
@@ -234,6 +236,16 @@ module pyl_fv_tl_rx_session
         opened_q <= 1'b1;
       end
 
+      // An opening init sent before the enable was cleared may be answered
+      // until the quiet time after the enable is set again is over
+      if (!link_up_i) begin
+        old_open_q <= 1'b0;
+      end else if (!enable_i && (opened_q || (init_sent_i && !init_reply_q))) begin
+        old_open_q <= 1'b1;
+      end else if (enable_q && (quiet_q == QUIET_W'(QUIET_CYCLES))) begin
+        old_open_q <= 1'b0;
+      end
+
       if (!answer_owed_q || init_send) begin
         answer_age_q <= '0;
       end else if ((answer_age_q != '1) && !init_pending_q) begin
@@ -254,7 +266,7 @@ module pyl_fv_tl_rx_session
       assume (!init_valid_i || ((init_hdr_i.mtype == MSG_INIT) && (init_hdr_i.len == '0)));
 
       // Peer answers only an opening init of this end, sent while the link was up
-      assume (!(init_valid_i && init_hdr_i.reply) || opened_q);
+      assume (!(init_valid_i && init_hdr_i.reply) || opened_q || old_open_q);
       assume (!credit_valid_i || ((credit_hdr_i.mtype == MSG_CREDIT) && (credit_hdr_i.len == '0)));
 
       // Transmitter reports each init it was asked for, once

@@ -53,6 +53,7 @@ module pyl_sva_tl_rx_session
   logic                 peer_init_q;
   logic                 peer_open_q;
   logic                 opened_q;
+  logic                 old_open_q;
   logic                 granted_q;
   logic [QUIET_W-1:0]   quiet_q;
   logic                 open_init;
@@ -81,6 +82,7 @@ module pyl_sva_tl_rx_session
       peer_init_q      <= 1'b0;
       peer_open_q      <= 1'b0;
       opened_q         <= 1'b0;
+      old_open_q       <= 1'b0;
       granted_q        <= 1'b0;
       quiet_q          <= '0;
     end else begin
@@ -147,6 +149,16 @@ module pyl_sva_tl_rx_session
       end else if (init_sent_i && !init_reply_q) begin
         opened_q <= 1'b1;
       end
+
+      // An opening init sent before the enable was cleared may be answered
+      // until the quiet time after the enable is set again is over
+      if (!link_up_i) begin
+        old_open_q <= 1'b0;
+      end else if (!enable_i && (opened_q || (init_sent_i && !init_reply_q))) begin
+        old_open_q <= 1'b1;
+      end else if (enable_q && (quiet_q == QUIET_W'(QUIET_CYCLES))) begin
+        old_open_q <= 1'b0;
+      end
     end
   end
 
@@ -155,7 +167,7 @@ module pyl_sva_tl_rx_session
   // ===========================================================================
   `PYL_ASSUME(as_init_link, init_valid_i |-> link_up_i)
   `PYL_ASSUME(as_init_gap, init_valid_i |-> (gap_q >= 3'(INIT_GAP - 1)))
-  `PYL_ASSUME(as_reply_opened, (init_valid_i && init_hdr_i.reply) |-> opened_q)
+  `PYL_ASSUME(as_reply_opened, (init_valid_i && init_hdr_i.reply) |-> opened_q || old_open_q)
   `PYL_ASSUME(as_sent_pending, init_sent_i |-> init_pending_q)
 
   // ===========================================================================
