@@ -73,6 +73,8 @@ module pyl_tb_tl_monitor
   longint      link_fell;
   logic        link_q;
   longint      reset_seen;
+  longint      enable_seen;
+  bit          enable_q;
   int unsigned p_unconfirmed;
 
   // Credits of the peer's receive queues, and this end's own updates
@@ -125,6 +127,8 @@ module pyl_tb_tl_monitor
     link_q  = 1'b0;
     grace_until = 0;
     reset_seen    = 0;
+    enable_seen   = 0;
+    enable_q      = 1'b1;
     p_unconfirmed = 0;
     have_cap      = 1'b0;
     reset_session(1'b1);
@@ -387,6 +391,9 @@ module pyl_tb_tl_monitor
     case (mtype)
       MSG_INIT: begin
 
+        // Inits are dropped while disabled and in the quiet time after enabling
+        if (!ctrl_enable[SIDE] || now() - enable_seen < QUIET_CYCLES) return;
+
         // An answer that arrives while up is ignored, grants included
         if (was_up && h[8]) return;
         if (was_up) reset_session(1'b1);
@@ -479,6 +486,8 @@ module pyl_tb_tl_monitor
         reset_session(1'b1);
       end
       if (!link_q && link_up_i && ctrl_enable[SIDE]) recv = 1'b0;
+      if (!enable_q && ctrl_enable[SIDE]) enable_seen = now();
+      enable_q = ctrl_enable[SIDE];
       link_q <= link_up_i && ctrl_enable[SIDE];
 
       settle_cuts(SIDE);
