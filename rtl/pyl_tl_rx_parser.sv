@@ -338,6 +338,7 @@ module pyl_tl_rx_parser
   logic np_continues;
   logic bad_data;
   logic malformed;
+  logic counted_malformed;
   logic head_txn_end;
   logic p_txn_drop;
   logic np_txn_drop;
@@ -385,6 +386,11 @@ module pyl_tl_rx_parser
   assign bad_data = (is_p_data && !p_continues) || (is_np_data && !np_continues);
   assign malformed = check.bad || bad_data || head_cut;
 
+  // While the session is down no write is in progress, so a data chunk of a
+  // write dropped for the session counts with it as NO_SESSION. Only the
+  // counters use it, so the queue write enables keep their timing.
+  assign counted_malformed = check.bad || head_cut || (bad_data && session_up_i);
+
   // A new request of a class ends that class's incomplete write, which is
   // dropped whole. A read between the chunks of a non-posted write is taken
   // the same way, because it would otherwise publish the partial write.
@@ -394,7 +400,8 @@ module pyl_tl_rx_parser
   assign head_txn_end = is_np_rd || hdr.last;
   assign head_next_beat = 5'(hdr.beat) + hdr.nbeats;
 
-  assign no_session = has_head && !malformed && (is_p || is_np || is_cpl) && !session_up_i;
+  assign no_session = has_head && !counted_malformed && (is_p || is_np || is_cpl)
+      && !session_up_i;
   assign overdraw = has_head && !malformed && session_up_i
       && ((is_p && !p_head_room_i) || (is_np && !np_head_room_i));
 
@@ -665,7 +672,8 @@ module pyl_tl_rx_parser
       cpl_received_q <= cpl_pop && cpl_beat_o.eop && !cpl_beat_o.abort;
       no_session_q <= killed || no_session;
       aborted_q <= open_live && tail_abort;
-      malformed_q    <= (open_live && tail_cut) || (has_head && malformed) || p_txn_drop || np_txn_drop;
+      malformed_q    <= (open_live && tail_cut) || (has_head && counted_malformed) || p_txn_drop
+          || np_txn_drop;
       overdraw_q <= overdraw;
     end
   end

@@ -253,7 +253,8 @@ module tb_tl_rx;
     if (mtype inside {MSG_P_WR, MSG_NP_WR, MSG_NP_RD} && (size > 3'd6 || burst == 2'd3)) begin
       malformed = 1'b1;
     end
-    if (mtype inside {MSG_P_DATA, MSG_NP_DATA}
+    // Outside a session a data chunk belongs to a request dropped for it
+    if (model_session && mtype inside {MSG_P_DATA, MSG_NP_DATA}
         && !(model_write[klass].valid && model_write[klass].tag == tag
              && model_write[klass].next_beat == beat)) malformed = 1'b1;
     if (malformed) begin
@@ -1616,6 +1617,89 @@ module tb_tl_rx;
              delivered_np, count_malformed);
   endtask
 
+  // Writes whose chunks reach this end while its session is down count as
+  // NO_SESSION, and a chunk that arrives once the session is up no longer
+  // continues a write, so it is malformed
+  task automatic check_drops(input string step, input int added_no_session,
+                             input int added_malformed, ref int no_session_before,
+                             ref int malformed_before);
+    wait_quiet();
+    if (exp_no_session - no_session_before != added_no_session) begin
+      fail($sformatf("%s: model counts %0d NO_SESSION, the step builds %0d", step,
+                     exp_no_session - no_session_before, added_no_session));
+    end
+    if (count_no_session != exp_no_session) begin
+      fail($sformatf("%s: NO_SESSION %0d, expected %0d", step, count_no_session, exp_no_session));
+    end
+    no_session_before = exp_no_session;
+    check_step(step, added_malformed, malformed_before);
+  endtask
+
+  task automatic test_down_data();
+    msg_t first, rest, late_p, late_np;
+    int no_session_before;
+    int malformed_before;
+    bring_up();
+    no_session_before = exp_no_session;
+    malformed_before  = exp_malformed;
+
+    // Link down, then this end's init out and the peer's answer held back
+    @(negedge clk);
+    link_up = 1'b0;
+    wait_quiet();
+    model_session_end();
+    expect_state(1'b0, 1'b0, 1'b0);
+    @(negedge clk);
+    link_up = 1'b1;
+    expect_init(1'b0, 40);
+    expect_state(1'b0, 1'b1, 1'b0);
+
+    // Whole writes while down
+    split_write(0, 0, first, rest);
+    send(first, 1'b0);
+    check_drops("P_WR while down", 1, 0, no_session_before, malformed_before);
+    send(rest, 1'b0);
+    check_drops("P_DATA while down", 1, 0, no_session_before, malformed_before);
+    split_write(1, 17, first, rest);
+    send(first, 1'b0);
+    check_drops("NP_WR while down", 1, 0, no_session_before, malformed_before);
+    send(rest, 1'b0);
+    check_drops("NP_DATA while down", 1, 0, no_session_before, malformed_before);
+
+    // Chunks back to back
+    split_write(0, 0, first, rest);
+    send(first, 1'b0);
+    send(rest, 1'b0);
+    split_write(1, 6, first, rest);
+    send(first, 1'b0);
+    send(rest, 1'b0);
+    check_drops("writes back to back while down", 4, 0, no_session_before, malformed_before);
+
+    // First chunks while down, the rest after the session comes up
+    split_write(0, 0, first, late_p);
+    send(first, 1'b0);
+    split_write(1, 41, first, late_np);
+    send(first, 1'b0);
+    check_drops("first chunks while down", 2, 0, no_session_before, malformed_before);
+    send_init(1'b1);
+    wait_quiet();
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
+    send(late_p, 1'b1);
+    check_drops("P_DATA after the session start", 0, 1, no_session_before, malformed_before);
+    send(late_np, 1'b1);
+    check_drops("NP_DATA after the session start", 0, 1, no_session_before, malformed_before);
+
+    // New writes of both classes go through
+    send_write(0, 0);
+    send_write(1, 40);
+    check_drops("writes after the session start", 0, 0, no_session_before, malformed_before);
+    random_traffic(200, 0);
+    final_checks(1'b1);
+    $display("INFO %s: %0d P, %0d NP delivered, %0d no session, %0d malformed", test_name,
+             delivered_p, delivered_np, count_no_session, count_malformed);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1662,6 +1746,7 @@ module tb_tl_rx;
     else if (test_name == "rx_enable") test_enable();
     else if (test_name == "rx_cpl_rate") test_cpl_rate();
     else if (test_name == "rx_dropped_write") test_dropped_write();
+    else if (test_name == "rx_down_data") test_down_data();
     else fail("unknown test");
 
     if (errors == 0) $display("PASS %s", test_name);
