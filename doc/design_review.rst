@@ -520,3 +520,131 @@ the completer behind slow reads of the ended session.
 The Murphi model ``model/tl.m`` (rows T1, T6, T10 and T11) passes in
 ``make model``, outside CI, at the reduced size and with the abstractions
 stated in the Poissy-LL Model Check, section 7.
+
+4.4 Review of the session rules
+-------------------------------
+
+The session-end rules of the specification (sections 8.2 and 8.3), its credit
+counts across a session end and the stamp range were reviewed again once the
+RTL was written, in the same way, by a reviewer who read the specification
+but neither the RTL nor the benches. The review found the faults below, which
+are numbered on from the first review. Where the fix column says that the
+fault is open, it is listed in the known issues of the Poissy-LL Verification
+Plan, and where a run is named for an open fault, that run is listed as a
+known failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T12
+     - ``CTRL.ENABLE`` is cleared and set again within a round trip of the
+       opening init. The peer answers the first init, comes up, then takes
+       the second for a restart, so it keeps two sessions where this end
+       keeps one. A read of the peer's first session that reuses a tag can
+       then be answered with the data of an older read, and the credit
+       counts of the two ends disagree.
+     - Data corruption
+     - Setting ``CTRL.ENABLE`` starts the quiet time of a reset, and a
+       disabled end drops every init (sections 8.1 and 8.4).
+     - ``tl/rv_enable_toggle``, ``unit/tl_rx/rx_enable_quiet``, the proof
+       ``tl_rx_session`` of ``make formal``
+   * - T13
+     - The init after a session end grants only the free part of each
+       queue, and the credits held by old work come back in the counts of the
+       new session. The sender cannot tell them from the credits of its own
+       messages, so ``P_LOST`` can stay unchanged when posted writes of the
+       new session are lost.
+     - Silent data loss
+     - The init carries ``P_HELD``, the P header credits held back for work
+       of an ended session, and returned header credits pay for that work
+       first (sections 4.3, 6.1 and 8.2).
+     - ``unit/tl_tx/grant_withheld``, ``unit/tl_tx/grant_withheld_cut``,
+       ``tl/p_kept_link``, ``tl/p_kept_enable``, ``tl/p_kept_reset``
+   * - T14
+     - A posted write kept in the transmit P queue across a session end lands
+       after an earlier posted write that was lost in the transport, so a flag
+       can be seen set with old data.
+     - Ordering violation
+     - Open. Software must treat ``P_LOST`` as data loss, as the Poissy-LL
+       Model Check, section 7, already records.
+     - ``tl/p_kept_link``, ``tl/p_kept_enable``, ``tl/p_kept_reset`` (the
+       count)
+   * - T15
+     - An entry waits at the head of a queue while more than 2^15 posted
+       messages start, for example an NP write held for about 100 us without
+       NP credit while small posted writes stream. Its stamp is then judged
+       unsatisfied for good and its class stops.
+     - Hang
+     - Open. A judgement that stays satisfied once made, or a count per
+       entry of the earlier posted messages still pending, would remove the
+       range limit.
+     - None
+   * - T16
+     - A posted transaction cut by a session end after its first chunk has
+       its other chunks dropped. If dropped chunks never count as started,
+       stamps taken after them wait for posted messages that never come.
+     - Hang
+     - A P message dropped from the transmit queue at a session end counts as
+       left for the stamps (section 5.2).
+     - ``tl/rv_p_drop_stamp``
+   * - T17
+     - A whole NP write is offered to the completer at a session end and is
+       then issued, as the stale-marking rule asks, while its other chunks are
+       dropped with the receive NP queue. Its W burst can never finish.
+     - Hang
+     - A non-posted write whose first message the completer had not taken is
+       dropped whole with the receive NP queue, and one it had taken is kept
+       whole and issued (section 8.2).
+     - ``tl/rv_np_write_offered``
+   * - T18
+     - The peer restarts in the middle of a non-posted write whose data is
+       still arriving. If the chunks formed after the end are sent in the new
+       session, the peer counts them as ``MALFORMED`` and the sender loses
+       their credits.
+     - Credit loss
+     - The requester takes and discards the W beats of the cut transaction
+       and sends none of its chunks after the end (section 8.2).
+     - ``tl/rv_np_write_restart``
+   * - T19
+     - A long posted burst is cut by ``CTRL.ENABLE`` cleared while its data
+       is still arriving. Its kept chunks fill the transmit P queue, and
+       ``WREADY`` stays low while the session stays down, so later writes
+       wait instead of being answered ``SLVERR``.
+     - Hang
+     - Open. The specification needs a rule for the chunks that do not fit
+       in the transmit P queue while the session is down.
+     - ``tl/rv_posted_cut_down``, ``tl/p_burst_down``
+   * - T20
+     - The 1,024-cycle quiet time after a reset assumes about 500 cycles each
+       way, but a lost flit with no flit after it is recovered only by the
+       link's replay timeout. An init answer sent before the reset can then
+       arrive after the quiet time and be taken for the answer to the new
+       init.
+     - Data corruption
+     - Open, with the quiet time bound of the known issues.
+     - None
+   * - T21
+     - The idle-gating bound of 16 cycles after the last response and the
+       last message received can end before a credit update that the update
+       bound allows 24 cycles after a freeing.
+     - Test figure
+     - The bound now also counts from the start of the last credit update
+       (section 13).
+     - ``tl_sys/idle_standby``, ``tl_sys/idle_standby_posted``
+
+The review also listed points on which the specification gives no rule that
+verification needs: the event of setting ``CTRL.ENABLE`` and an init received
+while disabled, whether the session counts as up between the peer's init and
+the answer, the update bound for credit freed while the session is down, the
+largest grant, whether dropped messages free credit, which unsent chunks of a
+split posted burst are kept, the choice for a burst with no tag at a session
+end, the event that the completion-timer bound measures, the unit of
+``P_LOST``, a credit update queued at a session end, and the far read latency
+under which the read throughput is measured. They are listed in the known
+issues until the specification settles them.

@@ -866,8 +866,10 @@ at the AW or AR handshake: a burst accepted while the session is up is
 carried, and one accepted while it is down is answered locally.
 
 Requests and completions received while the session is down are dropped and
-counted as ``NO_SESSION``. Credit updates received while it is down are
-ignored.
+counted as ``NO_SESSION``, and so are their data chunks, which then continue
+no write in progress but are not counted as ``MALFORMED``. A message malformed
+in itself (section 4.4) is still counted as ``MALFORMED``. Credit updates
+received while it is down are ignored.
 
 8.4 Reset of one end alone
 --------------------------
