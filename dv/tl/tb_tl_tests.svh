@@ -1997,10 +1997,13 @@
       while (tx_type_msgs[SIDE_A][MSG_NP_WR] == np_before && now() < limit) @(posedge clk);
       if (tx_type_msgs[SIDE_A][MSG_NP_WR] == np_before) tl_error("the NP write never started at tx_axis");
 
-      // B disabled and enabled at once: its init has REPLY 0 while A is up
+      // B disabled and enabled at once: its init has REPLY 0 while A is up.
+      // The data waits out B's quiet time so that its rest follows the restart
+      mgr_valid_pct[SIDE_A] = 0;
       disabled = now();
       disable_end(SIDE_B, 20);
       up = now();
+      mgr_valid_pct[SIDE_A] = 2;
       wait_done(idx, ANSWER_LIMIT + 20000);
       $display("MEASURE rv_np_write_restart_round_%0d last W beat %0d cycles after the session was up again, BRESP %0d",
                round, txns[idx].t_wlast - up, txns[idx].got_resp);

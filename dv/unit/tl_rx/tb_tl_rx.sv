@@ -1680,6 +1680,8 @@ module tb_tl_rx;
     if (count_start != 2 || count_end != 1) begin
       fail($sformatf("%0d session starts and %0d ends, expected 2 and 1", count_start, count_end));
     end
+  endtask
+
   // Writes whose chunks reach this end while its session is down count as
   // NO_SESSION, and a chunk that arrives once the session is up no longer
   // continues a write, so it is malformed
