@@ -1101,10 +1101,10 @@ The figures below were measured on the seeds of ``tests.txt``.
      - 52.2
      - 45
    * - Read throughput, bytes a cycle
-     - 48.4
+     - 48.0
      - 45
    * - Read round trip under load, mean cycles
-     - 179
+     - 182
      - report
    * - AR handshake to first slot at ``tx_axis``
      - 4
@@ -1113,41 +1113,41 @@ The figures below were measured on the seeds of ``tests.txt``.
      - 4 and 4
      - 4
    * - Last request slot at ``rx_axis`` to ``ARVALID`` or ``AWVALID``
-     - 4
+     - 3
      - 4
    * - Last R beat to first completion slot at ``tx_axis``
      - 4
      - 4
    * - Last completion slot at ``rx_axis`` to ``RVALID`` or ``BVALID``
-     - 3
+     - 4
      - 4
    * - Link share, request and completion
      - 16
      - 24
    * - AR at A to ``ARVALID`` at B, last R beat at B to ``RVALID`` at A
-     - 56 and 58
+     - 55 and 59
      - report
    * - Units gated after the later of the last response and the last
        message received, ``idle_standby`` and ``idle_standby_posted``
-     - 0 to 3
+     - 0 to 2
      - 16
    * - Units gated after the last response alone, ``idle_standby_posted``
-     - 30
+     - 0 to 2
      - report
    * - Standby after the last response, end A and end B
-     - 302 and 257
+     - 283 to 363 and 293 to 318
      - report
    * - Width change under noisy traffic, x8 to x2 and x2 to x8, cycles
-     - 147 to 153 and 225 to 243
+     - 153 and 231 to 255
      - report
    * - Flits corrupted in ``mixed_noisy`` and ``mixed_noisy_posted``, and
        retransmissions at A and B
-     - 25 to 29, 19 to 21 and 7 to 11
+     - 25 to 28, 17 to 18 and 7 to 12
      - report
    * - Peer reset to ``link_up_o`` low at the other end, cycles
      - 118 to 119
      - report
    * - Peer reset to both sessions up again, cycles, with the 1,024-cycle
        quiet time
-     - 1,151 to 1,156
+     - 1,151 to 1,155
      - report

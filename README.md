@@ -299,7 +299,7 @@ delay, except where the run is in `dv/tl`.
 | Last completion slot at `rx_axis` to `RVALID` or `BVALID` | at most 4 cycles | 4 | `tl_sys/latency` |
 | Units but the registers gated after the last response or message | within 16 cycles | 0 to 2 | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
 | Messages after the traffic stops | at most one credit update | 0 | `tl_sys/idle_standby` |
-| Link standby after the last response, end A and B | report | 283 to 319 and 293 to 363 cycles | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
+| Link standby after the last response, end A and B | report | 283 to 363 and 293 to 318 cycles | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
 | Mixed traffic both ways with byte errors, flit corruption, a width change and standby | no loss, duplicate, ordering violation or hang | none | `tl_sys/mixed_noisy` |
 
 `make synth-tl` (outside CI) synthesized the whole layer for ASAP7 with its
@@ -324,4 +324,6 @@ Plan, section 6 (Known issues), and the runs that fail in
 longer than the transmit P queue stalls the write port while the session is
 down, a long wait behind a stalled class can pass the stamp range and stop
 that class, posted writes kept across a session end can land after a lost
-one, and several session corners found by review are open.
+one, a seed sweep found a non-posted write answered `SLVERR` in a new session
+whose cause is not found, and several points of the session rules are open in
+the specification.
