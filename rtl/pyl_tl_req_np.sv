@@ -224,7 +224,9 @@ module pyl_tl_req_np
     // Session end. The rest of an open burst is dropped. A message already
     // shown on the port stays there until it is taken, and the transmitter
     // drops it, because a request waiting at the end counts as not sent.
-    if (session_end_i && burst_open_q) begin
+    // The burst is judged after this cycle's grant, so a burst whose last
+    // message is granted at the end leaves no drop for the next burst.
+    if (session_end_i && burst_open_d) begin
       drop_d = 1'b1;
     end
   end
@@ -283,6 +285,7 @@ module pyl_tl_req_np
   `PYL_ASSERT(a_shown_tagged, wr_show |-> lock_tagged_q)
   `PYL_ASSERT(a_alloc_has_tag, alloc_valid_o |-> tag_avail_i)
   `PYL_ASSERT(a_local_taken, (local_valid_o && !local_ready_i) |-> !wr_ready_o)
+  `PYL_ASSERT(a_drop_in_burst, drop_q |-> burst_open_q)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {np_valid_o, wr_grant_o, busy_o})
   `PYL_COVER(c_write_dropped, wr_grant_o && wr_drop)
   `PYL_COVER(c_read_write_meet, rd_can && wr_start_can)
@@ -290,5 +293,8 @@ module pyl_tl_req_np
   `PYL_COVER(c_read_held_at_end, session_end_i && out_valid_q && !np_ready_i)
   `PYL_COVER(c_write_held_at_end, session_end_i && wr_show && !np_ready_i)
   `PYL_COVER(c_burst_cut, session_end_i && burst_open_q)
+  `PYL_COVER(
+      c_end_at_burst_close,
+      session_end_i && burst_open_q && wr_grant_o && wr_offer_msg_i.last_msg && wr_offer_msg_i.burst_last)
 
 endmodule
