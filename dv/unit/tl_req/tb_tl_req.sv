@@ -1144,6 +1144,10 @@ module tb_tl_req;
     session_up  <= 1'b0;
     @(posedge clk);
     session_end <= 1'b0;
+    forget_session();
+  endtask
+
+  task automatic forget_session();
     foreach (bursts[i]) if (!bursts[i].done) bursts[i].lenient = 1;
     foreach (tag_busy[t]) tag_busy[t] = 0;
     if (cpl_msg.size() > 0) cpl_abort = 1;
@@ -1418,6 +1422,57 @@ module tb_tl_req;
   endtask
 
   // ===========================================================================
+  // Directed: session end as a burst's last message is granted
+  // ===========================================================================
+  // A write of two messages has its last message granted in the cycle of the
+  // session end, so the burst closes as the session ends. The first
+  // non-posted write of the next session must still be carried.
+  task automatic end_at_last_grant();
+    int bi;
+    int wr_next;
+    int waited;
+    np_ready_pct = 100;
+    repeat (10) @(posedge clk);
+    make_long(1, 9, 64'h40000, 15);
+    bi = bursts.size() - 1;
+
+    // End driven between edges, once the grant is seen
+    waited = 0;
+    @(negedge clk);
+    while (!(u_dut.u_np.wr_grant_o && u_dut.u_np.burst_open_q
+             && u_dut.u_np.wr_offer_msg_i.last_msg && u_dut.u_np.wr_offer_msg_i.burst_last)
+           && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == 2000) fail("last message of the write never granted");
+    session_end = 1'b1;
+    session_up  = 1'b0;
+    @(posedge clk);
+    session_end <= 1'b0;
+    forget_session();
+    repeat (20) @(posedge clk);
+    session_up <= 1'b1;
+    repeat (20) @(posedge clk);
+
+    make_simple(1, 64'h60000, 6, 0, '1);
+    bursts[$].id = 10;
+    wr_next = bursts.size() - 1;
+    wait_drained(20000);
+
+    if (!bursts[bi].done) fail("write cut at its last grant not answered");
+    else if (bursts[bi].bresp != 2)
+      fail($sformatf("cut write answered %0d, expected SLVERR", bursts[bi].bresp));
+    for (int i = exp_npw.size() - 1; i >= 0; i--)
+      if (txns[exp_npw[i].txn].burst == bi) exp_npw.delete(i);
+    if (!txns[bursts[wr_next].first_txn].sent) fail("write of the next session not sent");
+    if (!bursts[wr_next].done) fail("write of the next session not answered");
+    else if (bursts[wr_next].bresp != 0)
+      fail($sformatf("next write answered %0d, expected OKAY", bursts[wr_next].bresp));
+    if (tags_used != 0) fail($sformatf("%0d tags held after the cut", tags_used));
+  endtask
+
+  // ===========================================================================
   // Directed: unexpected completions of each kind
   // ===========================================================================
   task automatic inject(slot_v h, int data_slots, bit counted);
@@ -1560,6 +1615,8 @@ module tb_tl_req;
       wait_drained(20000);
     end else if (test_name == "split_read_cut") begin
       split_read_cut();
+    end else if (test_name == "end_at_last_grant") begin
+      end_at_last_grant();
     end else if (cut_mode != 0) begin
       burst_cut();
     end else if (test_name == "unexpected_kinds") begin
