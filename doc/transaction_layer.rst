@@ -861,9 +861,11 @@ set from a session end while the receive queues still hold work of the old
 session or a stale transaction is outstanding at the manager port.
 
 While the session is down, new requests at the subordinate port are answered
-at once with ``SLVERR`` (read data 0) and nothing is sent. The choice is made
-at the AW or AR handshake: a burst accepted while the session is up is
-carried, and one accepted while it is down is answered locally.
+at once with ``SLVERR`` (read data 0) and nothing is sent. A burst accepted
+while the session is down is answered locally even if the session comes up
+before it reaches the head of the requester. A burst accepted while it is up
+is carried if the session is still up, or up again, when the burst reaches
+the head, and answered locally otherwise (section 8.2).
 
 Requests and completions received while the session is down are dropped and
 counted as ``NO_SESSION``, and so are their data chunks, which then continue

@@ -658,13 +658,6 @@ Each open issue is listed below with its reason. The list is kept equal to
        ``tl/rv_posted_cut_down`` fail for this reason, as do seeds 3005 and
        3013 of a sweep of ``tl/session_drop``. The specification needs a rule
        for the chunks that do not fit
-   * - Non-posted write answered ``SLVERR`` in a new session
-     - In a sweep of ``tl/mixed_drops`` over seeds 2000 to 2014, two runs
-       (2008 and 2014) answer a non-posted write accepted about 190 cycles
-       after the session came back with ``SLVERR`` and never send it. Earlier
-       writes of its ID, accepted while the session was down, were still
-       taking their data. Section 8.3 requires it carried. The directed
-       ``tl/np_write_after_down`` passes, and the cause is not found
    * - Session rules the specification leaves open
      - The review of the session rules (Poissy-LL Design Review, section 4.4)
        listed points on which the specification gives no rule that

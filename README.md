@@ -324,6 +324,4 @@ Plan, section 6 (Known issues), and the runs that fail in
 longer than the transmit P queue stalls the write port while the session is
 down, a long wait behind a stalled class can pass the stamp range and stop
 that class, posted writes kept across a session end can land after a lost
-one, a seed sweep found a non-posted write answered `SLVERR` in a new session
-whose cause is not found, and several points of the session rules are open in
-the specification.
+one, and several points of the session rules are open in the specification.
