@@ -308,6 +308,9 @@ RAM banks in fakeram and fakeregfile macros: 378,252 cells, worst setup slack
 +0.4 ps at the fast corner) with the 3,000 ps clock, before placement. The
 worst path runs from `rx_axis_tvalid_i` into the receive P queue's RAM write
 data, and its report lists no timed path that enters and leaves one unit.
+The run came before the last changes to the receiver's session and parser
+(the quiet time after enabling, the count of data chunks outside a session)
+and to the requester's drop flag, which were not timed again.
 
 `make elab` checks the layer as it checks the link. `make coverage` measures
 the layer's RTL from its own benches (99.7% of line points, 99.5% of branch
