@@ -136,7 +136,7 @@ The table below gives the latest result of every make target.
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang clean on the behavioural and the macro build, three waivers with reasons in `rtl/lint/waivers.vlt` |
 | `make elab` | yes | No latch besides the ten clock gates, no loop, no undriven or multiply driven net, no unit output reached from a unit input |
-| `make test` | yes | 308 runs pass, and `tl/p_burst_down` and `tl/rv_posted_cut_down` fail as listed known failures of the transaction layer |
+| `make test` | yes | 309 runs pass, and `tl/p_burst_down` and `tl/rv_posted_cut_down` fail as listed known failures of the transaction layer |
 | `make coverage` | yes | 99.6% line/block, 99.2% branch, every cover point hit |
 | `make formal` | yes | Unbounded at the reduced size, bounded at the shipped size (above) |
 | `make mutants` | yes | 55 of 60 killed, four proved equivalent, one (M53) waived on its reason |
