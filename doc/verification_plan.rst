@@ -658,6 +658,12 @@ Each open issue is listed below with its reason. The list is kept equal to
        ``tl/rv_posted_cut_down`` fail for this reason, as do seeds 3005 and
        3013 of a sweep of ``tl/session_drop``. The specification needs a rule
        for the chunks that do not fit
+   * - Two cover points of the transaction layer not reached
+     - ``c_lost_behind_held`` (the lost count limited by the posted messages
+       sent in the session) and ``c_offered_taken_late`` (a message offered
+       at a session end taken by the transmit queue after the next session
+       is up) are hit by no run and are waived in
+       ``dv/coverage_waivers.txt`` with their reasons
    * - Session rules the specification leaves open
      - The review of the session rules (Poissy-LL Design Review, section 4.4)
        listed points on which the specification gives no rule that
