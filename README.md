@@ -137,7 +137,7 @@ The table below gives the latest result of every make target.
 | `make lint` | yes | Verilator `-Wall` and slang clean on the behavioural and the macro build, three waivers with reasons in `rtl/lint/waivers.vlt` |
 | `make elab` | yes | No latch besides the ten clock gates, no loop, no undriven or multiply driven net, no unit output reached from a unit input |
 | `make test` | yes | 309 runs pass, and `tl/p_burst_down` and `tl/rv_posted_cut_down` fail as listed known failures of the transaction layer |
-| `make coverage` | yes | 99.6% line/block, 99.2% branch, every cover point hit |
+| `make coverage` | yes | Link 99.6% line/block and 99.2% branch, transaction layer 99.7% and 99.5%, every cover point hit but two of the transaction layer, waived with their reasons |
 | `make formal` | yes | Unbounded at the reduced size, bounded at the shipped size (above) |
 | `make mutants` | yes | 55 of 60 killed, four proved equivalent, one (M53) waived on its reason |
 | `make model` | no | Both Murphi models passed when last run (3,732,136 and 2,176,789 states, Poissy-LL Model Check, section 3), and they have not changed since |
@@ -314,7 +314,8 @@ and to the requester's drop flag, which were not timed again.
 
 `make elab` checks the layer as it checks the link. `make coverage` measures
 the layer's RTL from its own benches (99.7% of line points, 99.5% of branch
-points, every cover point hit), `make formal` proves its requester FIFO,
+points, every cover point hit but two that are waived with their reasons),
+`make formal` proves its requester FIFO,
 transmit credit counts and receive session rules (`formal/`), and
 `make mutants` runs its 30 rows (M33 to M64 of `dv/mutants.tsv`). `make model`
 runs its Murphi model (`model/tl.m`, outside CI).
