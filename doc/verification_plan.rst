@@ -679,11 +679,13 @@ Each open issue is listed below with its reason. The list is kept equal to
        open. Link drops without a reset and ``CTRL.ENABLE`` cuts are run
        only in ``dv/tl``
    * - CI time
-     - ``.ci/run`` took 30 minutes on the 8-core build host while a layout ran
-       beside it, with 117 minutes of processor time, so it needs about an hour
-       on a 2-core machine, above the half-hour aim. The transaction layer's
-       benches and its 30 mutant rows, each of which builds its unit bench,
-       add about half of that
+     - ``.ci/run`` took about 30 minutes to the end of ``make coverage`` on
+       the 8-core build host, with 84 minutes of processor time, and
+       ``make mutants`` and ``make formal`` took about 7 and 6 minutes more
+       when run after it. On a 2-core machine that is about an hour, above
+       the half-hour aim and inside the two-hour limit. The transaction
+       layer's top-level benches are built without C++ optimization, which
+       keeps their build to a few minutes
    * - Two AXI models in the layer's benches
      - ``dv/tl`` and ``dv/tl_sys`` were written side by side and each has its
        own AXI4 manager and memory model
