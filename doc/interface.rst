@@ -389,7 +389,8 @@ nonzero pattern starts a new flit. A first cycle with an invalid pattern (not
 next cycle with pattern 0x00. A lane that stays broken therefore counts two
 events per flit time or more. Flit alignment lost under back-to-back traffic is
 regained at the next cycle with pattern 0x00, which a retrain guarantees
-(section 7.7).
+(section 7.7). After reset the receiver starts a flit on the first cycle with a
+nonzero valid pattern, as after a cycle with pattern 0x00.
 
 7 Link protocol
 ===============
@@ -449,7 +450,8 @@ sends the ``CREDIT_REQ`` power message, in a control flit if needed, and
 repeats it after every further credit timeout while the wait lasts. The
 receiver answers each ``CREDIT_REQ`` with a control flit within the ACK bound,
 so a lost credit report is recovered. After four ``CREDIT_REQ`` messages
-without any credit arriving, the sender retrains (section 7.7).
+without any credit arriving, the sender retrains when the credit timeout
+expires again after the fourth (section 7.7).
 
 7.4 NAK
 -------
@@ -623,7 +625,9 @@ the transmitter returns to x2 and lanes 0 and 1, a message in progress at the
 receive port is ended by an abort beat (section 3.3), the ``PEER_RESET`` event
 is counted, the interrupt raised, and the end enters INIT with the seen bit
 set. Messages waiting in the packer are kept and sent after the next link-up.
-Across a restart, delivery is at most once.
+Across a restart, delivery is at most once. A flit already started when the
+restart begins still leaves, up to one flit time plus 8 cycles after
+``link_up_o`` falls, and the reset peer ignores it in QUIET.
 
 8.4 Width negotiation
 ---------------------
@@ -636,7 +640,10 @@ A link comes up at x2, the width of the init flits. The initiator starts a
 change at link-up when ``CTRL.TARGET_WIDTH`` differs from x2, and on every write
 of ``CTRL.TARGET_WIDTH`` whose value differs from the width in force or from a
 request outstanding. With a target of x2 no request follows link-up. It first enables any new lanes and waits until the PHY
-reports every lane of the new width ready, then sends ``REQ_Wn``. The
+reports every lane of the new width ready, then sends ``REQ_Wn``. The initiator
+waits for these lanes without a time limit, and a write held behind its request
+waits as well, so a lane that never becomes ready holds every later width
+change until reset. The
 responder enables any new lanes, waits for their ready, answers ``ACK_Wn`` and
 switches its transmitter at the next flit boundary after the flit carrying the
 acknowledge. The initiator switches its transmitter at the next flit boundary
@@ -660,7 +667,9 @@ that receives a new request narrower than its own outstanding one drops its
 own and answers. An end that receives a new request wider than its own
 outstanding one ignores it and forgets the tag of the request it answered last,
 so that the peer's next request is never taken for a repeat. Two requests for
-the same width are both acknowledged.
+the same width are both acknowledged. A request dropped after its flit has
+started still leaves, and the lanes of its width may already be disabled. The
+peer ignores it, because its own narrower request is outstanding.
 
 A write of ``CTRL.TARGET_WIDTH`` while a request is outstanding is held, and
 when the request completes a new request is sent if the held target differs
@@ -682,8 +691,11 @@ An end enters standby when, for the idle count, it has been up with no message
 at its transmit input or in the packer, an empty replay buffer, an empty
 receive flit buffer with nothing waiting at the receive port, no unreported
 ACK, credit, NAK or power message, no width change in progress and no received
-flit, and ``CTRL.STANDBY_EN`` is set. It then requests electrical idle within
-32 cycles of the count expiring. No flit announces standby. Credits and
+flit, and ``CTRL.STANDBY_EN`` is set. The count starts after the latest of the
+last cycle of a flit sent or received at the PHY ports, the last beat
+transferred at either AXI4-Stream port and the write that set
+``STANDBY_EN``, and no later than 16 cycles after it. The end then requests
+electrical idle within 32 cycles of the count expiring. No flit announces standby. Credits and
 sequence state are kept across standby.
 
 An end wakes on a beat at its transmit input, on a nonzero receive valid
@@ -967,6 +979,10 @@ set. The sources are listed below.
 
 Counter k is at offset 0x100 + 4k and counts the event below, once per cycle in
 which the event occurs (``FEC_CORR`` counts per flit, not per symbol).
+``FEC_CORRi``, ``FEC_UNCORR``, ``CRC_FAIL``, ``FRAME_ERR``, ``RX_PAYLOAD``,
+``RX_CONTROL`` and ``RX_INIT`` count in every link state, QUIET and INIT
+included, and ``FEC_CORRi`` also counts a correction in a flit that is then
+discarded.
 
 .. list-table::
    :header-rows: 1
@@ -1076,7 +1092,9 @@ Each error is handled as follows.
      - Dropped whole up to the next start mark, counted, interrupt
    * - First-message offset that disagrees with the parse
      - Counted. The message in progress is ended by an abort beat, and parsing
-       resumes at the offset.
+       resumes at the offset. With an offset of 15 the rest of the flit is
+       skipped, and parsing resumes at the offset of the next flit in which a
+       message starts, with one ``FIRST_MISMATCH`` count.
    * - Invalid valid pattern, or a pattern change inside a flit
      - Partial flit discarded, counted, interrupt
    * - Four failed replays of one flit, or four unanswered credit requests

@@ -910,7 +910,9 @@ Every error case and its answer are listed below.
    * - Completion later than ``CPL_TIMEOUT``
      - The transaction is answered ``SLVERR`` (``TIMEOUT`` counted). Its tag
        stays retired until the late completion's last chunk arrives and is
-       dropped, or the session ends
+       dropped, or the session ends. A tag whose last chunk arrived before the
+       timeout, with an earlier chunk missing, stays retired until the session
+       ends
    * - Completion with a tag neither outstanding nor retired, of the wrong
        type, or with beats outside the transaction
      - Dropped, ``UNEXPECTED`` counted, ``PROTO_ERR`` raised
