@@ -612,8 +612,14 @@ bit set. At link-up the sequence numbers, ACK (1023), NAK state and credits
 (64) start fresh, the ``LINK_UP`` event and interrupt are raised, and the width
 in the ``CTRL`` register is negotiated (x8 after reset). Payload and control
 flits received while not up are ignored. Each end sends at most one answer
-after its own link-up, within one round trip, and no init flit after that. This
-needs an init period longer than the round trip, which the default meets.
+after its own link-up, within one round trip, and no init flit after that. The
+round trip runs from the cycle an init flit is built, 3 cycles before its first
+cycle at the PHY transmit port, to the rise of ``link_up_o`` on its answer. It
+is the two channel delays plus 49 cycles, and up to one flit time at x2 (16
+cycles) more when the peer is sending a flit as the init flit arrives. This
+needs an init period longer than the round trip. An init flit built just
+before its sender went up draws one more answer when the init period does not
+exceed the round trip.
 
 8.3 Peer reset and restart
 --------------------------
