@@ -145,6 +145,10 @@ module pyl_rx_tracker
   win_idx_t   nak_offset_d;
   logic       nak_restart_q;
   logic       nak_restart_d;
+  logic       nak_keep_q;
+  logic       nak_keep_d;
+  win_idx_t   keep_offset_q;
+  win_idx_t   keep_offset_d;
   logic       late_mark_q;
   logic       late_mark_d;
   seq_t       late_seq_q;
@@ -245,6 +249,10 @@ module pyl_rx_tracker
   seq_t                     late_offset;
   logic                     late_hit;
   win_mask_t                late_bit;
+  win_mask_t                keep_bit;
+  seq_t                     sent_offset;
+  logic                     sent_hit;
+  logic                     sent_repeat;
   win_mask_t                rcvd_next;
   win_mask_t                naked_next;
   win_mask_t                eligible;
@@ -279,11 +287,21 @@ module pyl_rx_tracker
   assign late_hit       = late_mark_q & (late_offset[SEQ_W-1:WIN_IDX_W] == '0);
   assign late_bit       = late_hit ? (onehot(late_offset[WIN_IDX_W-1:0]) & seen_q & ~rcvd_q) : '0;
   assign rcvd_next      = rcvd_q | store_bit;
-  assign naked_next     = ((nak_timeout_i ? '0 : naked_q) | nak_bit | late_bit) & ~store_bit;
+
+  // The restart of a NAK reaches the timer a cycle after its mark is set, so a timeout in
+  // that cycle was decided without it. The timeout keeps that one mark.
+  assign keep_bit       = nak_keep_q ? onehot(keep_offset_q) : '0;
+  assign naked_next     = ((nak_timeout_i ? keep_bit : naked_q) | nak_bit | late_bit) & ~store_bit;
 
   // Oldest missing flit not yet NAKed
   assign eligible       = seen_q & ~rcvd_next & ~naked_next;
   assign nak_find       = find_first(eligible);
+
+  // A NAK marked late is still unmarked in its report cycle, so it is held back from the
+  // presented NAK until its mark lands
+  assign sent_offset    = nak_sent_seq_i - base_q;
+  assign sent_hit       = nak_sent_i & (sent_offset[SEQ_W-1:WIN_IDX_W] == '0);
+  assign sent_repeat    = sent_hit & (sent_offset[WIN_IDX_W-1:0] == nak_find[WIN_IDX_W-1:0]);
 
   // In-order run length for the next ACK step
   assign run_find       = find_first(~rcvd_q);
@@ -301,10 +319,12 @@ module pyl_rx_tracker
     last_valid_d  = (last_valid_q & ~last_apply) | (last_seq_valid_i & link_up_i);
     last_seq_d    = (last_seq_valid_i && link_up_i) ? last_seq_i : last_seq_q;
 
-    nak_valid_d   = nak_find[WIN_IDX_W];
+    nak_valid_d   = nak_find[WIN_IDX_W] & ~sent_repeat;
     nak_seq_d     = base_q + seq_t'(nak_find[WIN_IDX_W-1:0]);
     nak_offset_d  = nak_find[WIN_IDX_W-1:0] - win_idx_t'(shift);
-    nak_restart_d = nak_sent_i & nak_valid_q;
+    nak_restart_d = nak_sent_i;
+    nak_keep_d    = nak_now & ~(store_q & (store_offset_q == nak_offset_q));
+    keep_offset_d = nak_offset_q - win_idx_t'(shift);
     late_mark_d   = nak_sent_i & ~nak_now;
     late_seq_d    = nak_sent_i ? nak_sent_seq_i : late_seq_q;
 
@@ -454,6 +474,8 @@ module pyl_rx_tracker
       nak_seq_q      <= '0;
       nak_offset_q   <= '0;
       nak_restart_q  <= 1'b0;
+      nak_keep_q     <= 1'b0;
+      keep_offset_q  <= '0;
       late_mark_q    <= 1'b0;
       late_seq_q     <= '0;
       lc_update_q    <= 1'b0;
@@ -490,6 +512,7 @@ module pyl_rx_tracker
       last_valid_q   <= 1'b0;
       nak_valid_q    <= 1'b0;
       nak_restart_q  <= 1'b0;
+      nak_keep_q     <= 1'b0;
       late_mark_q    <= 1'b0;
       lc_update_q    <= 1'b1;
       nak_prev_q     <= 1'b0;
@@ -520,6 +543,8 @@ module pyl_rx_tracker
       nak_seq_q      <= nak_seq_d;
       nak_offset_q   <= nak_offset_d;
       nak_restart_q  <= nak_restart_d;
+      nak_keep_q     <= nak_keep_d;
+      keep_offset_q  <= keep_offset_d;
       late_mark_q    <= late_mark_d;
       late_seq_q     <= late_seq_d;
       lc_update_q    <= lc_update_d;
@@ -590,6 +615,11 @@ module pyl_rx_tracker
   win_idx_t write_target;
   win_idx_t read_target;
   logic     nak_in_gap;
+  logic     kept_q;
+  seq_t     kept_seq_q;
+  seq_t     kept_offset;
+  win_idx_t kept_index;
+  logic     kept_missing;
 
   // Sequence of the flit handed over, and the count handed over. A bypassed flit is
   // counted in its verdict cycle, where the unpacker takes it.
@@ -600,15 +630,22 @@ module pyl_rx_tracker
   assign write_target = ram_waddr[RAM_ADDR_W-1:ROW_IDX_W];
   assign read_target  = ram_raddr[RAM_ADDR_W-1:ROW_IDX_W];
   assign nak_in_gap   = seen_q[nak_offset_q] & ~rcvd_q[nak_offset_q];
+  assign kept_offset  = kept_seq_q - base_q;
+  assign kept_index   = kept_offset[WIN_IDX_W-1:0];
+  assign kept_missing = kept_q & (kept_offset < seq_t'(WINDOW)) & ~rcvd_next[kept_index];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hand_q        <= '0;
       offer_q       <= 1'b0;
       bypass_take_q <= 1'b0;
+      kept_q        <= 1'b0;
+      kept_seq_q    <= '0;
     end else begin
       offer_q       <= up_valid_o & ~up_ready_i & ~restart_i;
       bypass_take_q <= bypass_take;
+      kept_q        <= nak_now & ~restart_i;
+      kept_seq_q    <= nak_seq_q;
       if (restart_i) begin
         hand_q <= '0;
       end else if (up_take) begin
@@ -640,6 +677,14 @@ module pyl_rx_tracker
   `PYL_ASSERT(nak_missing, nak_valid_q |-> nak_in_gap)
   `PYL_ASSERT(nak_seq, nak_valid_q |-> (nak_seq_q == seq_t'(base_q + seq_t'(nak_offset_q))))
 
+  // Every sent NAK restarts the timer, and the one timeout that was decided before that
+  // restart arrived leaves the mark standing. No mark is then cleared within the NAK
+  // timeout of the NAK that set it.
+  `PYL_ASSERT(nak_restart_sent, (nak_sent_i && !restart_i) |=> nak_timer_restart_o)
+  `PYL_ASSERT(nak_mark_kept, (kept_missing && !restart_i) |-> naked_next[kept_index])
+  `PYL_ASSERT(nak_keep_marked, (keep_bit & ~naked_q) == '0)
+  `PYL_ASSERT(nak_late_held, (nak_valid_q && late_mark_q) |-> (nak_seq_q != late_seq_q))
+
   // Verdicts are at least four cycles apart, so the ACK never steps under a classification
   `PYL_ASSERT(verdict_aligned, flit_valid_i |-> (shift == '0))
   `PYL_ASSERT(nak_shift, nak_valid_d |-> (win_count_t'(nak_find[WIN_IDX_W-1:0]) >= shift))
@@ -652,6 +697,7 @@ module pyl_rx_tracker
   `PYL_ASSERT_KNOWN(event_known, {dup_o, proto_drop_o, empty_o, busy_o})
   `PYL_COVER(bypass_taken, bypass_taken_i)
   `PYL_COVER(nak_marked_late, late_bit != '0)
+  `PYL_COVER(nak_kept_on_timeout, nak_timeout_i && (keep_bit != '0))
   `PYL_COVER(stage_taken, stage_take)
   `PYL_COVER(long_run, shift > win_count_t'(1))
   // An in-order store steps the ACK by one, so the longest run step is the 63 held behind it

@@ -191,7 +191,8 @@ module tb_rx_tracker;
   int      m_free;
   int      m_dones;
   bit      m_rcvd   [int];
-  bit      m_naked  [int];
+  longint  m_naked  [int];
+  longint  m_reported[int];
   longint  m_stored [int];
   bit      m_entry_held[WINDOW];
   logic    exp_dup;
@@ -224,12 +225,20 @@ module tb_rx_tracker;
   int      late_abs;
   int      late_count;
 
-  // Header in flight in the link-control model
+  // Header in flight in the link-control model, stopped while a directed case sends its own
+  bit      header_hold;
   bit      header_busy;
   bit      header_nak_valid;
   seq_t    header_nak_seq;
   longint  header_leave;
   longint  header_next;
+
+  // Directed NAK report, sent report_lead cycles before the timer expires, or at once if negative
+  bit      report_due;
+  seq_t    report_seq;
+  int      report_lead;
+  longint  last_report;
+  longint  last_timeout;
 
   // Verdict being driven, -1 for junk
   int      tx_abs;
@@ -250,6 +259,7 @@ module tb_rx_tracker;
     m_dones = 0;
     m_rcvd.delete();
     m_naked.delete();
+    m_reported.delete();
     m_stored.delete();
     for (int entry = 0; entry < WINDOW; entry++) m_entry_held[entry] = 1'b0;
     exp_dup           = 1'b0;
@@ -267,6 +277,7 @@ module tb_rx_tracker;
     nak_timer   = 0;
     late_abs    = -1;
     header_busy = 1'b0;
+    report_due  = 1'b0;
   endfunction
 
   // Oldest missing flit not NAKed, or -1
@@ -325,6 +336,9 @@ module tb_rx_tracker;
           fail($sformatf("NAK %0d for a flit held since cycle %0d", nak_seq, m_stored[nak_abs]));
         if (!m_rcvd.exists(nak_abs) && nak_abs <= m_ack) fail("NAK behind the ACK");
         if (m_naked.exists(nak_abs)) fail($sformatf("NAK %0d presented again before the timeout", nak_seq));
+        if (m_reported.exists(nak_abs) && cycle - m_reported[nak_abs] < longint'(nak_timeout_cycles))
+          fail($sformatf("NAK %0d presented %0d cycles after its last NAK, timeout %0d", nak_seq,
+                         cycle - m_reported[nak_abs], nak_timeout_cycles));
       end
 
       // Exact state once nothing has happened for a while
@@ -415,27 +429,32 @@ module tb_rx_tracker;
           m_dones++;
         end
 
-        // NAK timeout, then a NAK marked in the same cycle, which stays NAKed. A sent NAK
-        // that is no longer the one presented is marked a cycle later if still missing.
+        // A NAK timeout clears the marks of NAKs whose timer restart had arrived before it,
+        // so a NAK sent in the cycle before the timeout stays marked, as does a NAK marked
+        // in its cycle. A sent NAK that is no longer the one presented is marked a cycle
+        // later if still missing. Every sent NAK restarts the timer.
         if (nak_timeout) begin
-          last_event = cycle;
-          m_naked.delete();
+          last_event   = cycle;
+          last_timeout = cycle;
+          foreach (m_naked[naked_abs]) if (m_naked[naked_abs] + 1 < cycle) m_naked.delete(naked_abs);
         end
         if (late_abs >= 0) begin
           if (!m_rcvd.exists(late_abs) && late_abs > m_ack && late_abs <= m_hi)
-            m_naked[late_abs] = 1'b1;
+            m_naked[late_abs] = cycle - 1;
           late_abs = -1;
         end
         if (nak_sent) begin
           last_event = cycle;
           nak_abs = abs_near_ack(nak_sent_seq);
+          m_reported[nak_abs] = cycle;
+          last_report = cycle;
           if (nak_valid && nak_seq == nak_sent_seq) begin
-            if (!m_rcvd.exists(nak_abs)) m_naked[nak_abs] = 1'b1;
+            if (!m_rcvd.exists(nak_abs)) m_naked[nak_abs] = cycle;
           end else begin
             late_abs = nak_abs;
             late_count++;
           end
-          if (nak_valid) exp_timer_restart = 1'b1;
+          exp_timer_restart = 1'b1;
           rtx_abs.push_back(nak_abs);
           rtx_due.push_back(cycle + longint'(nak_rtt));
         end
@@ -481,7 +500,12 @@ module tb_rx_tracker;
         last_seq       <= last_val.pop_front();
         void'(last_due.pop_front());
       end
-      if (!header_busy && cycle >= header_next) begin
+      if (report_due && (report_lead < 0 || nak_timer == nak_timeout_cycles - report_lead)) begin
+        report_due = 1'b0;
+        nak_sent     <= 1'b1;
+        nak_sent_seq <= report_seq;
+      end
+      if (!header_hold && !header_busy && cycle >= header_next) begin
         header_busy      = 1'b1;
         header_nak_valid = nak_valid;
         header_nak_seq   = nak_seq;
@@ -830,6 +854,118 @@ module tb_rx_tracker;
   endtask
 
   // ===========================================================================
+  // NAK reports against the timer expiry
+  // ===========================================================================
+  // A report placed against the expiry waits for the restart of the last report to reach
+  // the timer, two cycles after it
+  task automatic report_nak(int abs, int lead);
+    if (lead >= 0) wait_quiet(2);
+    report_seq  = seq_of(abs);
+    report_lead = lead;
+    report_due  = 1'b1;
+    while (report_due) @(negedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic wait_presented(int abs);
+    for (int waited = 0; !(nak_valid && nak_seq == seq_of(abs)); waited++) begin
+      if (waited > 20) fail($sformatf("flit %0d not presented as the NAK", abs));
+      @(negedge clk);
+    end
+  endtask
+
+  // The report must meet the expiry as planned, or the case tests nothing
+  task automatic check_lead(int lead);
+    wait_quiet(4);
+    if (last_timeout - last_report != longint'(lead))
+      fail($sformatf("NAK reported %0d cycles before the timeout, planned %0d",
+                     last_timeout - last_report, lead));
+  endtask
+
+  task automatic hold_headers();
+    header_hold = 1'b1;
+    while (header_busy) @(negedge clk);
+    wait_quiet(4);
+  endtask
+
+  task automatic release_headers();
+    header_hold = 1'b0;
+    wait_quiet(3 * nak_timeout_cycles);
+  endtask
+
+  // Two holes, the newer NAKed lead cycles before the timer expires
+  task automatic race_on_time(int lead);
+    int older;
+    int newer;
+    hold_headers();
+    older = m_ack + 1;
+    newer = older + 2;
+    void'(allocate());
+    send_new_range(older + 1, older + 1);
+    void'(allocate());
+    send_new_range(newer + 1, newer + 2);
+    wait_presented(older);
+    report_nak(older, -1);
+    wait_presented(newer);
+    report_nak(newer, lead);
+    check_lead(lead);
+    release_headers();
+    send_new_range(older, older);
+    send_new_range(newer, newer);
+    wait_quiet(40);
+  endtask
+
+  // One hole NAKed by two headers, the second reported with no NAK presented
+  task automatic race_late_alone();
+    int hole;
+    hold_headers();
+    hole = m_ack + 1;
+    void'(allocate());
+    send_new_range(hole + 1, hole + 2);
+    wait_presented(hole);
+    report_nak(hole, -1);
+    wait_quiet(10);
+    if (nak_valid) fail("NAK presented with every hole NAKed");
+    report_nak(hole, -1);
+    release_headers();
+    send_new_range(hole, hole);
+    wait_quiet(40);
+  endtask
+
+  // Three holes, the newest reported while the middle one is presented, lead cycles before
+  // the timer expires, so it is marked late
+  task automatic race_late(int lead);
+    int oldest;
+    hold_headers();
+    oldest = m_ack + 1;
+    for (int hole = 0; hole < 3; hole++) begin
+      void'(allocate());
+      send_new_range(oldest + 2 * hole + 1, oldest + 2 * hole + 1);
+    end
+    wait_presented(oldest);
+    report_nak(oldest, -1);
+    wait_presented(oldest + 2);
+    report_nak(oldest + 4, lead);
+    check_lead(lead);
+    release_headers();
+    for (int hole = 0; hole < 3; hole++) send_new_range(oldest + 2 * hole, oldest + 2 * hole);
+    wait_quiet(40);
+  endtask
+
+  task automatic nak_race_run();
+    int marked_late;
+    send_new_range(m_base, m_base + 3);
+    wait_quiet(20);
+    race_on_time(1);
+    race_on_time(0);
+    race_late_alone();
+    marked_late = late_count;
+    race_late(1);
+    race_late(0);
+    if (late_count - marked_late < 2) fail("no NAK reported late near the timeout");
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   initial begin
@@ -880,6 +1016,9 @@ module tb_rx_tracker;
     bypass_count   = 0;
     stage_count    = 0;
     late_count     = 0;
+    header_hold    = 1'b0;
+    last_report    = 0;
+    last_timeout   = 0;
     bypass_worst   = 0;
     span_worst     = 0;
     occupancy_worst = 0;
@@ -890,6 +1029,8 @@ module tb_rx_tracker;
 
     if (mode == "directed") begin
       directed_run();
+    end else if (mode == "nak_race") begin
+      nak_race_run();
     end else begin
       random_run();
     end
