@@ -67,6 +67,10 @@ module pyl_pwr_mgr_width
   width_e     req_width_d;
   logic       req_tag_q;
   logic       req_tag_d;
+  width_e     sent_width_q;
+  width_e     sent_width_d;
+  logic       sent_tag_q;
+  logic       sent_tag_d;
   logic       held_q;
   logic       held_d;
   width_e     rsp_width_q;
@@ -92,6 +96,9 @@ module pyl_pwr_mgr_width
   logic       rx_ack;
   logic       rx_tag;
   width_e     rx_width;
+  logic       sent_req;
+  logic       sent_tag;
+  width_e     sent_width;
   logic       outstanding;
   logic       repeat_req;
   logic       wider_req;
@@ -117,6 +124,10 @@ module pyl_pwr_mgr_width
   logic unused_fields;
   assign unused_fields = ^{sent_hdr_i.slots, sent_hdr_i.first, sent_hdr_i.credit, sent_hdr_i.nak,
                            sent_hdr_i.ack, sent_hdr_i.seq};
+
+  assign sent_req = sent_valid_i && sent_hdr_i.ftype != FLIT_INIT && pmsg_is_req(sent_hdr_i.pmsg);
+  assign sent_tag = pmsg_tag(sent_hdr_i.pmsg);
+  assign sent_width = pmsg_width(sent_hdr_i.pmsg);
 
   assign outstanding = ini_state_q != INI_IDLE;
   assign repeat_req = answered_q && rx_tag == answered_tag_q;
@@ -159,6 +170,8 @@ module pyl_pwr_mgr_width
     rsp_state_d    = rsp_state_q;
     req_width_d    = req_width_q;
     req_tag_d      = req_tag_q;
+    sent_width_d   = sent_width_q;
+    sent_tag_d     = sent_tag_q;
     held_d         = held_q;
     rsp_width_d    = rsp_width_q;
     rsp_tag_d      = rsp_tag_q;
@@ -238,6 +251,13 @@ module pyl_pwr_mgr_width
       end
     end
 
+    // Keep the last request that left. A new tag toggles from it rather than from the last
+    // request made, because one dropped before its flit started never reached the peer.
+    if (sent_req) begin
+      sent_width_d = sent_width;
+      sent_tag_d   = sent_tag;
+    end
+
     // New request after link-up or a TARGET_WIDTH write, held while one is outstanding
     if (start_q && start_allow_i && rsp_state_q == RSP_IDLE) begin
       start_d = 1'b0;
@@ -248,7 +268,7 @@ module pyl_pwr_mgr_width
       end else if (target_width_i != tx_width_q) begin
         ini_state_d = INI_LANES;
         req_width_d = target_width_i;
-        req_tag_d   = !req_tag_q;
+        req_tag_d   = !sent_tag_d;
       end
     end
     if (link_up_event_i || target_width_wr_i) start_d = 1'b1;
@@ -262,7 +282,7 @@ module pyl_pwr_mgr_width
       wait_up_d   = wait_up_q || target_width_wr_i || start_q || outstanding;
       ini_state_d = INI_IDLE;
       rsp_state_d = RSP_IDLE;
-      req_tag_d   = 1'b1;
+      sent_tag_d  = 1'b1;
       held_d      = 1'b0;
       answered_d  = 1'b0;
       tx_width_d  = WIDTH_X2;
@@ -277,6 +297,8 @@ module pyl_pwr_mgr_width
       rsp_state_q    <= RSP_IDLE;
       req_width_q    <= WIDTH_X2;
       req_tag_q      <= 1'b1;
+      sent_width_q   <= WIDTH_X2;
+      sent_tag_q     <= 1'b1;
       held_q         <= 1'b0;
       rsp_width_q    <= WIDTH_X2;
       rsp_tag_q      <= 1'b0;
@@ -292,6 +314,8 @@ module pyl_pwr_mgr_width
       rsp_state_q    <= rsp_state_d;
       req_width_q    <= req_width_d;
       req_tag_q      <= req_tag_d;
+      sent_width_q   <= sent_width_d;
+      sent_tag_q     <= sent_tag_d;
       held_q         <= held_d;
       rsp_width_q    <= rsp_width_d;
       rsp_tag_q      <= rsp_tag_d;
@@ -333,6 +357,8 @@ module pyl_pwr_mgr_width
   `PYL_ASSERT(a_repeat_keeps_width,
               ack_valid_o && !rsp_switch_q && !complete && link_up_i |-> tx_width_d == tx_width_q)
   `PYL_ASSERT(a_tag_new_request, $changed(req_tag_q) |-> $past(!outstanding || !link_up_i))
+  `PYL_ASSERT(a_tag_from_sent,
+              link_up_i && sent_req && sent_tag == sent_tag_q |-> sent_width == sent_width_q)
   `PYL_COVER(c_crossing_narrower, drop_own)
   `PYL_COVER(c_crossing_wider, take_req && !repeat_req && wider_req)
   `PYL_COVER(c_repeat_answered, take_req && repeat_req && outstanding)
