@@ -40,6 +40,14 @@ if { [string match pyl_tl* $::env(DESIGN_NAME)] } {
   }
 }
 
+# Unit ports that match a top-level pattern but also feed another unit, as
+# pairs of unit and port. They get the unit-to-unit delays in their own unit's
+# layout and stay top-level ports when the whole link is timed. The lane
+# enables also drive lane_en_i of pyl_lane_tx.
+set shared_port_patterns {
+  pyl_pwr_mgr phy_lane_en_o
+}
+
 # =============================================================================
 # Clock
 # =============================================================================
@@ -51,11 +59,24 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 set data_inputs [all_inputs -no_clocks]
 set all_outs    [all_outputs]
 
+# Unit ports that also feed another unit
+set shared_ports {}
+foreach {unit pattern} $shared_port_patterns {
+  if { $unit eq $::env(DESIGN_NAME) } {
+    foreach port [get_ports -quiet $pattern] {
+      lappend shared_ports [get_full_name $port]
+    }
+  }
+}
+
 # Top-level ports of pyl_link and unit ports wired straight to them
 set top_ports {}
 foreach pattern $top_port_patterns {
   foreach port [get_ports -quiet $pattern] {
-    lappend top_ports [get_full_name $port]
+    set name [get_full_name $port]
+    if { [lsearch -exact $shared_ports $name] < 0 } {
+      lappend top_ports $name
+    }
   }
 }
 
