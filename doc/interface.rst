@@ -658,8 +658,10 @@ After switching, each end sends a control flit at its new width, so that the
 peer sees the new width even on an idle link.
 
 An end holds at most one outstanding request. Each new request carries a tag
-bit that toggles from the end's previous request (the first after link-up
-carries tag 0), and a repeat carries the same tag. An acknowledge carries the
+bit that toggles from the end's previous request sent (the first after
+link-up carries tag 0), and a repeat carries the same tag. A request counts as
+sent once the flit that carries it has started, even if the end drops it
+later, and a request dropped before then leaves the tag unchanged. An acknowledge carries the
 width and tag of the request it answers, and it completes the outstanding
 request only when both match. Any other acknowledge is ignored.
 
