@@ -56,7 +56,6 @@ module pyl_tl_tx_queue
   localparam int unsigned PTR_W = IDX_W + 1;
   localparam int unsigned HDR_IDX_W = $clog2(HDR_DEPTH);
   localparam int unsigned HDR_CNT_W = HDR_IDX_W + 1;
-  localparam int unsigned MSG_CNT_W = HDR_CNT_W + 1;
 
   // Header fields that steer the queue
   typedef struct packed {
@@ -65,7 +64,7 @@ module pyl_tl_tx_queue
     logic last;
   } control_t;
 
-  // Header entry, one per whole message, beside the header slot array
+  // Header entry, one per message, beside the header slot array
   typedef struct packed {
     logic [LEN_W-1:0]   len;
     logic [STAMP_W-1:0] stamp;
@@ -81,7 +80,6 @@ module pyl_tl_tx_queue
 
   logic open_d, open_q;
   logic [LEN_W-1:0] open_len_d, open_len_q;
-  control_t open_control_d, open_control_q;
   logic [LEN_W-1:0] tail_d, tail_q;
   entry_t head_d, head_q;
   logic met_d, met_q;
@@ -92,9 +90,7 @@ module pyl_tl_tx_queue
   logic [HDR_IDX_W-1:0] hdr_rd_q;
   logic [HDR_CNT_W-1:0] hdr_count_d, hdr_count_q;
 
-  logic [MSG_CNT_W-1:0] sop_count_d, sop_count_q;
-  logic [MSG_CNT_W-1:0] pop_count_d, pop_count_q;
-  logic [MSG_CNT_W-1:0] drop_count_d, drop_count_q;
+  logic [HDR_CNT_W-1:0] drop_count_d, drop_count_q;
   logic drop_data_d, drop_data_q;
   logic offered_d, offered_q;
 
@@ -104,9 +100,8 @@ module pyl_tl_tx_queue
   logic                    drop;
   slot_t                   head_slot;
   entry_t                  push_entry;
-  logic        [LEN_W-1:0] push_len;
+  logic        [LEN_W-1:0] arrived_len;
   control_t                beat_control;
-  control_t                push_control;
   hdr_common_t             beat_hdr;
 
   // Read outcomes
@@ -124,9 +119,13 @@ module pyl_tl_tx_queue
   // ===========================================================================
   // Write side
   // ===========================================================================
+  // A message takes its entry with its sop beat, so the arbiter can start it
+  // before its last beat is in. The read point stays behind the write point
+  // because later beats arrive on consecutive cycles with four slots each but
+  // the last, and the first beat out spends a lane on the header.
   assign accept = valid_i && ready_q;
-  assign push = accept && beat_i.eop;
-  assign push_len = (beat_i.sop ? LEN_W'(1) : open_len_q) + LEN_W'(beat_i.count);
+  assign push = accept && beat_i.sop;
+  assign arrived_len = (beat_i.sop ? LEN_W'(1) : open_len_q) + LEN_W'(beat_i.count);
 
   assign beat_hdr = hdr_common_t'(beat_i.hdr[$bits(hdr_common_t)-1:0]);
   assign beat_control = '{
@@ -134,23 +133,23 @@ module pyl_tl_tx_queue
           data: beat_hdr.mtype == DATA_TYPE,
           last: beat_hdr.last
       };
-  assign push_control = beat_i.sop ? beat_control : open_control_q;
 
   always_comb begin
-    open_d         = open_q;
-    open_len_d     = open_len_q;
-    open_control_d = open_control_q;
+    open_d     = open_q;
+    open_len_d = open_len_q;
     if (accept) begin
-      open_d         = !beat_i.eop;
-      open_len_d     = push_len;
-      open_control_d = push_control;
+      open_d     = !beat_i.eop;
+      open_len_d = arrived_len;
     end
   end
 
-  assign push_entry = '{len: push_len, stamp: stamp_i, control: push_control};
+  assign push_entry = '{
+          len: LEN_W'(beat_hdr.len) + LEN_W'(1),
+          stamp: stamp_i,
+          control: beat_control
+      };
 
   assign wr_ptr_d = wr_ptr_q + PTR_W'(accept ? beat_i.count : '0);
-  assign sop_count_d = sop_count_q + MSG_CNT_W'(accept && beat_i.sop);
 
   // ===========================================================================
   // Data ring banks
@@ -268,24 +267,26 @@ module pyl_tl_tx_queue
   // ===========================================================================
   assign head_slot = header_q[hdr_rd_q];
 
-  // The header slot takes its entry at sop. The ready rule leaves that entry
-  // free, and it stays out of the count until the eop beat.
-  always_ff @(posedge clk_i) begin
-    if (accept && beat_i.sop) begin
-      header_q[hdr_wr_q] <= beat_i.hdr;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (push) begin
-      entry_q[hdr_wr_q] <= push_entry;
+      header_q[hdr_wr_q] <= beat_i.hdr;
+      entry_q[hdr_wr_q]  <= push_entry;
     end
   end
 
+  logic stored;
+  logic head_open;
+  logic whole;
   logic visible;
   logic head_met;
 
-  assign visible = hdr_count_q != '0;
+  // Only the newest entry can be open. A head still arriving may start only
+  // while ready_q promises its next beat, because the read point would pass
+  // the write point after a missed beat.
+  assign stored    = hdr_count_q != '0;
+  assign head_open = open_q && hdr_count_q == HDR_CNT_W'(1);
+  assign whole     = stored && !head_open;
+  assign visible   = stored && (!head_open || ready_q);
 
   // The head entry is registered, with the next entry or the one being
   // pushed picked by a late pop, so that the arbiter starts from flops.
@@ -312,7 +313,7 @@ module pyl_tl_tx_queue
     logic stay_met;
     logic next_met;
 
-    assign stay_met = (visible && met_q) || stamp_met(stay_entry.stamp);
+    assign stay_met = (stored && met_q) || stamp_met(stay_entry.stamp);
     assign next_met = stamp_met(next_entry.stamp);
     assign met_d    = pop ? next_met : stay_met;
   end else begin : g_unordered
@@ -324,17 +325,15 @@ module pyl_tl_tx_queue
   // ===========================================================================
   // Session end drops
   // ===========================================================================
-  // Messages accepted before the end are counted out of the head, including
-  // one whose last beat is still to come. After them, data chunks are dropped
-  // up to the chunk that ends their transaction, because the chunk that
-  // opened it has left or was dropped.
+  // Messages accepted before the end and not started are counted out of the
+  // head, each once it is whole, including one whose last beat is still to
+  // come. After them, data chunks are dropped up to the chunk that ends their
+  // transaction, because the chunk that opened it has left or was dropped.
   logic drop_ready;
 
-  assign drop_ready  = visible && !hold_i;
-  assign drop        = drop_ready && (drop_count_q != '0 || (drop_data_q && head_q.control.data));
-  assign pop         = start_i || drop;
-
-  assign pop_count_d = pop_count_q + MSG_CNT_W'(pop);
+  assign drop_ready = whole && !hold_i;
+  assign drop       = drop_ready && (drop_count_q != '0 || (drop_data_q && head_q.control.data));
+  assign pop        = start_i || drop;
 
   // A message offered but not taken at the end belongs to the ended session
   // however late it is taken, even after the next session is up, so it joins
@@ -351,15 +350,15 @@ module pyl_tl_tx_queue
   assign late_drop = offered_q && accept;
 
   always_comb begin
-    drop_count_d = drop_count_q + MSG_CNT_W'(late_drop);
+    drop_count_d = drop_count_q + HDR_CNT_W'(late_drop);
     drop_data_d  = drop_data_q;
     if (drop && drop_count_q != '0) begin
-      drop_count_d = drop_count_q + MSG_CNT_W'(late_drop) - MSG_CNT_W'(1);
+      drop_count_d = drop_count_q + HDR_CNT_W'(late_drop) - HDR_CNT_W'(1);
     end else if (drop_ready && drop_data_q && (!head_q.control.data || head_q.control.last)) begin
       drop_data_d = 1'b0;
     end
     if (session_end_i) begin
-      drop_count_d = DROP_ALL ? sop_count_d - pop_count_d : '0;
+      drop_count_d = DROP_ALL ? hdr_count_d : '0;
       drop_data_d  = DROP_DATA;
     end
   end
@@ -403,7 +402,8 @@ module pyl_tl_tx_queue
 
   assign hdr_count_d = hdr_count_q + HDR_CNT_W'(push) - HDR_CNT_W'(pop);
 
-  // Room for a whole beat and a header entry after this cycle
+  // Room for a whole beat after this cycle, and for a header entry when the
+  // next beat opens a message
   localparam logic [PTR_W-1:0] USED_MAX = PTR_W'(DATA_DEPTH - BEAT_SLOTS);
 
   logic [HDR_CNT_W-1:0] hdr_kept;
@@ -430,50 +430,44 @@ module pyl_tl_tx_queue
 
   assign hdr_kept    = hdr_count_q + HDR_CNT_W'(push);
   assign header_fits = pop ? hdr_kept <= HDR_CNT_W'(HDR_DEPTH) : hdr_kept < HDR_CNT_W'(HDR_DEPTH);
-  assign ready_d     = data_fits && header_fits;
+  assign ready_d     = data_fits && (open_d || header_fits);
 
   // ===========================================================================
   // Registers
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q       <= '0;
-      rd_ptr_q       <= '0;
-      ready_q        <= 1'b0;
-      open_q         <= 1'b0;
-      open_len_q     <= '0;
-      open_control_q <= '0;
-      tail_q         <= '0;
-      head_q         <= '0;
-      met_q          <= 1'b0;
-      hdr_wr_q       <= '0;
-      hdr_rd_q       <= '0;
-      hdr_count_q    <= '0;
-      sop_count_q    <= '0;
-      pop_count_q    <= '0;
-      drop_count_q   <= '0;
-      drop_data_q    <= 1'b0;
-      offered_q      <= 1'b0;
-      forward_q      <= '0;
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      ready_q      <= 1'b0;
+      open_q       <= 1'b0;
+      open_len_q   <= '0;
+      tail_q       <= '0;
+      head_q       <= '0;
+      met_q        <= 1'b0;
+      hdr_wr_q     <= '0;
+      hdr_rd_q     <= '0;
+      hdr_count_q  <= '0;
+      drop_count_q <= '0;
+      drop_data_q  <= 1'b0;
+      offered_q    <= 1'b0;
+      forward_q    <= '0;
     end else begin
-      wr_ptr_q       <= wr_ptr_d;
-      rd_ptr_q       <= rd_ptr_d;
-      ready_q        <= ready_d;
-      open_q         <= open_d;
-      open_len_q     <= open_len_d;
-      open_control_q <= open_control_d;
-      tail_q         <= tail_d;
-      head_q         <= head_d;
-      met_q          <= met_d;
-      hdr_wr_q       <= hdr_wr_q + HDR_IDX_W'(push);
-      hdr_rd_q       <= hdr_rd_q + HDR_IDX_W'(pop);
-      hdr_count_q    <= hdr_count_d;
-      sop_count_q    <= sop_count_d;
-      pop_count_q    <= pop_count_d;
-      drop_count_q   <= drop_count_d;
-      drop_data_q    <= drop_data_d;
-      offered_q      <= offered_d;
-      forward_q      <= forward_d;
+      wr_ptr_q     <= wr_ptr_d;
+      rd_ptr_q     <= rd_ptr_d;
+      ready_q      <= ready_d;
+      open_q       <= open_d;
+      open_len_q   <= open_len_d;
+      tail_q       <= tail_d;
+      head_q       <= head_d;
+      met_q        <= met_d;
+      hdr_wr_q     <= hdr_wr_q + HDR_IDX_W'(push);
+      hdr_rd_q     <= hdr_rd_q + HDR_IDX_W'(pop);
+      hdr_count_q  <= hdr_count_d;
+      drop_count_q <= drop_count_d;
+      drop_data_q  <= drop_data_d;
+      offered_q    <= offered_d;
+      forward_q    <= forward_d;
     end
   end
 
@@ -501,7 +495,7 @@ module pyl_tl_tx_queue
   control_t                head_control;
   logic                    unused_fields;
 
-  assign open_slot = beat_i.sop ? beat_i.hdr : header_q[hdr_wr_q];
+  assign open_slot = beat_i.sop ? beat_i.hdr : header_q[hdr_wr_q-HDR_IDX_W'(1)];
   assign open_hdr = hdr_common_t'(open_slot[HDR_W-1:0]);
   assign head_hdr = hdr_common_t'(head_slot[HDR_W-1:0]);
   assign advance = !load_i ? '0 : taken_i + (start_i ? placed_i : '0);
@@ -512,7 +506,7 @@ module pyl_tl_tx_queue
       };
 
   assign unused_fields = ^{beat_hdr.qos, beat_hdr.strb, beat_hdr.nbeats, beat_hdr.beat, beat_hdr.id,
-                           beat_hdr.tag, beat_hdr.len, open_slot[SLOT_W-1:HDR_W],
+                           beat_hdr.tag, open_slot[SLOT_W-1:HDR_W],
                            open_hdr[HDR_W-1:4], head_hdr};
 
   `PYL_ASSERT_HANDSHAKE(a_in, valid_i, ready_o, beat_i)
@@ -520,8 +514,12 @@ module pyl_tl_tx_queue
   `PYL_ASSERT(
       a_count_range,
       accept |-> (beat_i.count <= SLOT_CNT_W'(BEAT_SLOTS) && (beat_i.sop || beat_i.count != '0)))
-  `PYL_ASSERT(a_len_field, push |-> (push_len == LEN_W'(open_hdr.len) + LEN_W'(1)))
-  `PYL_ASSERT(a_len_max, accept |-> push_len <= LEN_W'(MSG_MAX))
+  `PYL_ASSERT(a_len_field,
+              (accept && beat_i.eop) |-> (arrived_len == LEN_W'(open_hdr.len) + LEN_W'(1)))
+  `PYL_ASSERT(a_len_max, accept |-> arrived_len <= LEN_W'(MSG_MAX))
+  `PYL_ASSERT(a_beat_full, (accept && !beat_i.eop) |-> beat_i.count == SLOT_CNT_W'(BEAT_SLOTS))
+  `PYL_ASSERT(a_open_offered, open_q |-> valid_i)
+  `PYL_ASSERT(a_started_fed, (open_q && hdr_count_q == '0) |-> ready_q)
   `PYL_ASSERT(a_start_head, start_i |-> head_valid_o)
   `PYL_ASSERT(a_advance_held, PTR_W'(advance - ADV_W'(start_i)) <= wr_ptr_q - rd_ptr_q)
   `PYL_ASSERT(a_advance_start, advance != '0 |-> (start_i || tail_q != '0))
@@ -530,20 +528,22 @@ module pyl_tl_tx_queue
   `PYL_ASSERT(a_start_loaded, start_i |-> load_i && placed_i != '0)
   `PYL_ASSERT(a_taken_tail, LEN_W'(taken_i) <= tail_q)
   `PYL_ASSERT(a_drop_still, drop |-> !(load_i && (start_i || taken_i != '0)))
-  `PYL_ASSERT(a_head_entry, visible |-> head_q == entry_q[hdr_rd_q])
-  `PYL_ASSERT(a_head_header, visible |-> head_q.control == head_control)
+  `PYL_ASSERT(a_head_entry, stored |-> head_q == entry_q[hdr_rd_q])
+  `PYL_ASSERT(a_head_header, stored |-> head_q.control == head_control)
   `PYL_ASSERT(a_tail_hold, (tail_q != '0) == hold_i)
   `PYL_ASSERT(a_used_range, (wr_ptr_q - rd_ptr_q) <= PTR_W'(DATA_DEPTH))
   `PYL_ASSERT(a_hdr_range, hdr_count_q <= HDR_CNT_W'(HDR_DEPTH))
   `PYL_ASSERT(a_no_drop_on_start, !(start_i && drop))
   `PYL_ASSERT(a_offered_held, offered_q |-> valid_i && beat_i.sop)
-  `PYL_ASSERT(a_drop_count_range, drop_count_q <= sop_count_q - pop_count_q)
+  `PYL_ASSERT(a_drop_count_range, drop_count_q <= hdr_count_q)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {ready_o, head_valid_o, dropped_o})
   `PYL_COVER(c_forward, |forward_q)
   `PYL_COVER(c_drop, drop)
   `PYL_COVER(c_late_drop, late_drop)
   `PYL_COVER(c_offered_taken_late, late_drop && drop_count_q == '0)
   `PYL_COVER(c_header_after_tail, start_i && tail_q != '0)
+  `PYL_COVER(c_start_open, start_i && head_open)
+  `PYL_COVER(c_start_open_after_tail, start_i && head_open && tail_q != '0)
   `PYL_COVER(c_five_slot_push, accept && beat_i.sop && beat_i.count == SLOT_CNT_W'(BEAT_SLOTS))
 
 endmodule

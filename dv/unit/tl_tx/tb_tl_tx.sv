@@ -26,6 +26,7 @@ module tb_tl_tx;
     int           counts    [$];
     longint       sop_cycle;
     longint       eop_cycle;
+    int           bound;
     int           stamp;
     int           state;
     bit           drop;
@@ -176,7 +177,7 @@ module tb_tl_tx;
   int                            drv_gap            [CLASSES];
   int                            next_id;
   int                            next_txn;
-  int                            p_eops;
+  int                            p_sops;
   bit                            txn_first_started  [int];
   bit                            txn_cut            [int];
   bit                            offered_at_end     [CLASSES];
@@ -253,6 +254,8 @@ module tb_tl_tx;
   int                            latency_max;
   int                            latency_min;
   int                            latency_count;
+  int                            first_slot_max;
+  int                            first_slot_count;
   int                            fill_data          [CLASSES];
   int                            fill_headers       [CLASSES];
 
@@ -273,7 +276,9 @@ module tb_tl_tx;
     msg.last       = last;
     msg.relaxed    = relaxed;
     msg.state      = WAITING;
+    msg.sop_cycle  = -1;
     msg.eop_cycle  = -1;
+    msg.bound      = -1;
     header         = rnd_slot();
     header[3:0]    = 4'(len - 1);
     header[7:4]    = mtype;
@@ -282,22 +287,14 @@ module tb_tl_tx;
     header[127:96] = msg.id;
     msg.slots.push_back(header);
     for (int slot = 1; slot < len; slot++) msg.slots.push_back(rnd_slot());
-    // Data slots per beat: the sop beat carries the header beside 0 to 4 of
-    // them, now and then none though more follow, and later beats 1 to 4
+    // The sop beat carries the header beside up to four data slots, and every
+    // beat but the last is full
     left = len - 1;
-    begin
-      int count;
-      count = dense ? 4 : (chance(15) ? 0 : range(1, 4));
-      if (count > left) count = left;
-      msg.counts.push_back(count);
-      left -= count;
-    end
+    msg.counts.push_back(left < BEAT_SLOTS ? left : BEAT_SLOTS);
+    left -= msg.counts[0];
     while (left > 0) begin
-      int count;
-      count = dense ? 4 : range(1, 4);
-      if (count > left) count = left;
-      msg.counts.push_back(count);
-      left -= count;
+      msg.counts.push_back(left < BEAT_SLOTS ? left : BEAT_SLOTS);
+      left -= msg.counts[$];
     end
     return msg;
   endfunction
@@ -365,7 +362,8 @@ module tb_tl_tx;
   // Drivers
   // ===========================================================================
   // One block for the three classes, P first, so that a P message queued in
-  // the same cycle counts in the stamps of NP and CPL messages
+  // the same cycle counts in the stamps of NP and CPL messages. Gaps fall only
+  // between messages, because the beats of one message come back to back.
   always @(posedge clk) begin
     for (int cls = 0; cls < CLASSES; cls++) begin
       if (!rst_n) begin
@@ -385,7 +383,7 @@ module tb_tl_tx;
             drv_msg[cls]  = to_push[cls].pop_front();
             drv_beat[cls] = 0;
           end
-          if (drv_msg[cls] != null && (dense || chance(push_pct))) begin
+          if (drv_msg[cls] != null && (dense || drv_beat[cls] != 0 || chance(push_pct))) begin
             q_beat[cls]  <= make_beat(drv_msg[cls], drv_beat[cls]);
             q_valid[cls] <= 1'b1;
           end else begin
@@ -422,6 +420,8 @@ module tb_tl_tx;
     msg = drv_msg[cls];
     if (beat.sop) begin
       msg.sop_cycle = longint'(cycle);
+      if (cls == CLASS_P) p_sops++;
+      msg.stamp = p_sops;
       mlist[cls].push_back(msg);
       if (txn_cut.exists(msg.txn) && (msg.mtype == MSG_P_DATA || msg.mtype == MSG_NP_DATA)) begin
         msg.drop = 1'b1;
@@ -451,11 +451,7 @@ module tb_tl_tx;
       if (push_beats == 1) push_first_cycle = longint'(cycle);
       if (push_beats == 80) push_80_cycle = longint'(cycle);
     end
-    if (beat.eop) begin
-      msg.eop_cycle = longint'(cycle);
-      if (cls == CLASS_P) p_eops++;
-      msg.stamp = p_eops;
-    end
+    if (beat.eop) msg.eop_cycle = longint'(cycle);
   endfunction
 
   function automatic bit stamp_met(input msg_c msg);
@@ -519,8 +515,17 @@ module tb_tl_tx;
       fail($sformatf("class %0d message started with none queued", cls));
       return;
     end
-    if (msg.eop_cycle < 0 || msg.eop_cycle >= longint'(cycle))
-      fail("message started before it was whole");
+    if (msg.sop_cycle >= longint'(cycle) - 1) fail("message started before its first beat was in");
+    if (msg.bound >= 0) begin
+      int first_slot;
+      first_slot = int'(longint'(cycle) - msg.sop_cycle);
+      if (first_slot > first_slot_max) first_slot_max = first_slot;
+      first_slot_count++;
+      if (first_slot > msg.bound) begin
+        fail($sformatf(
+             "class %0d message of %0d slots late by %0d", cls, msg.len, first_slot - msg.bound));
+      end
+    end
     if (cls != CLASS_P && !stamp_met(msg))
       fail($sformatf("class %0d message %0d passed an earlier P message", cls, msg.id));
     if (!has_credit(cls, msg.len))
@@ -611,7 +616,7 @@ module tb_tl_tx;
     for (int cls = 0; cls < CLASSES; cls++) begin
       msg_c head;
       head = model_head(cls);
-      if (head != null && head.eop_cycle >= 0 && head.eop_cycle < longint'(cycle) - 1) return 1'b1;
+      if (head != null && head.sop_cycle < longint'(cycle) - 1) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -759,6 +764,8 @@ module tb_tl_tx;
         end
       end else if (tvalid) begin
         offer_beat();
+      end else if (parse_rem != 0) begin
+        fail("tvalid low inside a message");
       end
       expect_sent      = '0;
       expect_init_sent = 1'b0;
@@ -786,8 +793,8 @@ module tb_tl_tx;
       for (int cls = 0; cls < CLASSES; cls++) begin
         msg_c head;
         head = model_head(cls);
-        if (head != null && session_up && !session_end && session_up_prev && head.eop_cycle >= 0
-            && head.eop_cycle < longint'(cycle) && (cls == CLASS_P || stamp_met(
+        if (head != null && session_up && !session_end && session_up_prev
+            && head.sop_cycle < longint'(cycle) && (cls == CLASS_P || stamp_met(
                 head
             )) && has_credit(
                 cls, head.len
@@ -996,7 +1003,7 @@ module tb_tl_tx;
       drv_msg[cls]    = null;
       wait_count[cls] = 0;
     end
-    p_eops = 0;
+    p_sops = 0;
     txn_first_started.delete();
     txn_cut.delete();
     peer_valid = 1'b0;
@@ -1203,6 +1210,8 @@ module tb_tl_tx;
     latency_max         = 0;
     latency_min         = 1000;
     latency_count       = 0;
+    first_slot_max      = 0;
+    first_slot_count    = 0;
     credit_latency_max  = 0;
     credit_count        = 0;
     init_count          = 0;
@@ -1233,6 +1242,8 @@ module tb_tl_tx;
 
     case (test)
       "latency":                    run_latency();
+      "latency_multi_beat":         run_latency_multi_beat();
+      "backpressure_multi_beat":    run_backpressure_multi_beat();
       "dense_packing":              run_dense();
       "credits_exhausted_returned": run_credits();
       "stamps":                     run_stamps();
@@ -1276,6 +1287,65 @@ module tb_tl_tx;
     $display("MEASURE latency_eop_to_first_slot max %0d min %0d cycles over %0d messages",
              latency_max, latency_min, latency_count);
     if (latency_max > 2) fail($sformatf("latency %0d cycles above 2", latency_max));
+  endtask
+
+  // Each message alone on an idle unit, every class and length. The requester
+  // and the completer offer the first beat two cycles after the AXI handshake
+  // or the last R beat, so the transmitter has two of the four cycles of the
+  // Transaction Layer Specification, section 7.5, whatever the length.
+  localparam int FIRST_SLOT_BOUND = 2;
+
+  function automatic msg_c bounded_msg(input int cls, input int len);
+    logic [3:0] mtype;
+    msg_c       msg;
+    case (cls)
+      CLASS_P:  mtype = chance(50) ? MSG_P_WR : MSG_P_DATA;
+      CLASS_NP: mtype = len == 1 ? MSG_NP_RD : chance(50) ? MSG_NP_WR : MSG_NP_DATA;
+      default:  mtype = len == 1 ? MSG_CPL_WR : MSG_CPL_RD;
+    endcase
+    msg       = make_msg(cls, mtype, len, next_txn++, 1'b1, chance(relaxed_pct));
+    msg.bound = FIRST_SLOT_BOUND;
+    return msg;
+  endfunction
+
+  task automatic run_latency_multi_beat();
+    push_pct = 100;
+    bring_up(big_cap());
+    for (int round = 0; round < msgs; round++) begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        for (int len = cls == CLASS_P ? 2 : 1; len <= (cls == CLASS_CPL ? 9 : MSG_MAX); len++) begin
+          to_push[cls].push_back(bounded_msg(cls, len));
+          wait_drained(400);
+          tick(range(1, 6));
+        end
+      end
+    end
+    $display("MEASURE latency_multi_beat first beat to first slot max %0d cycles, %0d messages",
+             first_slot_max, first_slot_count);
+    if (first_slot_count == 0) fail("no message measured");
+  endtask
+
+  // Bursts of multi-beat messages in every class under random tready. The
+  // first message of a burst finds the unit idle and must meet the bound of
+  // run_latency_multi_beat, and the rest queue behind it.
+  task automatic run_backpressure_multi_beat();
+    bring_up(big_cap());
+    for (int burst = 0; burst < msgs / 10; burst++) begin
+      msg_c first;
+      int   cls;
+      wait_drained(4000);
+      push_pct = 100;
+      cls      = range(0, 2);
+      first    = bounded_msg(cls, range(6, cls == CLASS_CPL ? 9 : 10));
+      to_push[cls].push_back(first);
+      while (first.sop_cycle < 0) tick();
+      push_pct = range(40, 100);
+      repeat (9) gen_txn(range(0, 2), 6, 10);
+    end
+    wait_drained(msgs * 40);
+    $display("MEASURE backpressure_multi_beat first beat to first slot max %0d cycles, %0d bursts",
+             first_slot_max, first_slot_count);
+    if (first_slot_count != msgs / 10) fail("not every burst measured");
   endtask
 
   task automatic run_dense();
@@ -1475,16 +1545,28 @@ module tb_tl_tx;
     wait_drained(msgs * 60);
   endtask
 
-  // Slow multi-beat pushes in every class, cut by session ends. The pushers
-  // finish what they started, so the unit must take the tails.
+  // Sparse multi-beat pushes in every class, each round cut by a session end
+  // while a message of one class is in push. The pushers finish what they
+  // started, so the unit must take the tails.
   task automatic run_session_end_tail();
     for (int round = 0; round < 12; round++) begin
+      int cut_class;
       bring_up(big_cap());
       push_pct = 25;
       for (int index = 0; index < msgs / 12; index++) begin
         gen_txn(range(0, 2), 6, 10);
       end
       tick(range(20, 120));
+
+      // End as a multi-beat message of one class opens
+      cut_class = round % 3;
+      for (int waited = 0; waited < 400; waited++) begin
+        if (drv_msg[cut_class] != null && drv_beat[cut_class] == 0 && q_valid[cut_class]
+            && q_ready[cut_class] && drv_msg[cut_class].counts.size() > 1) begin
+          break;
+        end
+        tick();
+      end
       end_session();
       tick(range(1, 6));
       push_pct = 100;
