@@ -646,9 +646,11 @@ transmit P and NP queues, stores completion data and returns B and R.
 
 ``pyl_tl_tx`` holds the P, NP and CPL queues and their data, the peer's credit
 counters and the init and credit-update messages. Its arbiter starts control
-messages first, then takes round robin over the classes whose head message is
-whole in its queue, has credit (P and NP), and has its stamp satisfied (NP
-and CPL). A message once started runs to its last slot. The formatter packs
+messages first, then takes round robin over the classes whose head message
+has its first beat in its queue, has credit (P and NP), and has its stamp
+satisfied (NP and CPL). A message once started runs to its last slot, which
+the queue can promise because the later beats of a message arrive on
+consecutive cycles (section 14.1). The formatter packs
 messages densely, at least one message start a cycle and up to four slots a
 cycle, so with ``tx_axis`` always ready a stream of 9-slot posted writes leaves
 with no idle slot between messages. Requests, completions and credit updates
@@ -1250,7 +1252,8 @@ slots are a prefix of ``count`` (0 to 4, and at least 1 on a beat without
 last is full, so a message of n slots takes max(1, ceil((n - 1) / 4)) beats. A one-slot message
 is one beat with ``sop``, ``eop`` and ``count`` 0, and a 9-slot message takes
 two beats, so every stream between units carries 128-byte chunks at one chunk
-in two cycles, above the link's rate. The ``stamp`` is set on the ``sop`` beat
+in two cycles, above the link's rate. The beats of one message are offered on
+consecutive cycles, with valid high from the ``sop`` beat to the ``eop`` beat. The ``stamp`` is set on the ``sop`` beat
 of NP messages to the completer and of completions to the requester.
 ``abort`` is set only on an ``eop`` beat of the completion stream to the
 requester, and tells it to discard the message. A message that a unit has
@@ -1274,7 +1277,7 @@ data.
      - ``pyl_tl_tx``
      - ``p_*`` and ``np_*``: whole messages for the P and NP queues. The
        messages of one transaction are consecutive in their class. A message
-       counts as queued when its last beat is accepted
+       counts as queued when its first beat is accepted
    * - ``pyl_tl_cpl``
      - ``pyl_tl_tx``
      - ``cpl_*``: completion messages for the CPL queue
