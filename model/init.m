@@ -6,7 +6,11 @@
 -- negotiation. Payload and control flits are one kind here, DATA, carrying a
 -- power message. Every flit carries the session of its sender, and the
 -- checks compare it with the session the receiver paired with at link-up.
--- Sessions, the pairing and the pre-reset marks are checks only.
+-- Sessions, the pairing and the pre-reset marks are checks only, and so are
+-- the request ids: each new request of an end gets the next id of its session,
+-- its repeats and its acknowledges carry it, and an end checks that a request
+-- taken for a repeat, or an acknowledge that completes a request, carries the
+-- id it stands for.
 
 -- =============================================================================
 -- Parameters
@@ -14,7 +18,8 @@
 const
   CHAN_DEPTH : 2;
   RESETS     : 1;
-  WRITES     : 2;
+  WRITES     : 3;
+  IDS        : WRITES + 1;
 
 type
   end_t     : scalarset(2);
@@ -25,6 +30,7 @@ type
   session_t : 0 .. 2 * RESETS + 1;
   fill_t    : 0 .. CHAN_DEPTH;
   slot_t    : 0 .. CHAN_DEPTH - 1;
+  id_t      : 0 .. IDS;
 
   flit_t : record
     kind    : kind_t;
@@ -35,6 +41,7 @@ type
     tag     : boolean;
     session : session_t;
     stale   : boolean;
+    id      : id_t;
   end;
 
   chan_t : record
@@ -51,11 +58,16 @@ type
     req_w    : width_t;
     req_due  : boolean;
     req_tag  : boolean;
+    req_id   : id_t;
+    sent_tag : boolean;
+    next_id  : id_t;
     answer   : boolean;
     answer_w : width_t;
     answer_t : boolean;
     answer_s : boolean;
+    answer_i : id_t;
     last_tag : boolean;
+    last_id  : id_t;
     session  : session_t;
     partner  : session_t;
   end;
@@ -136,6 +148,8 @@ begin
   node[e].request := false;
   node[e].req_due := false;
   undefine node[e].req_w;
+  undefine node[e].req_tag;
+  undefine node[e].req_id;
 end;
 
 procedure clear_width(e : end_t);
@@ -145,7 +159,11 @@ begin
   undefine node[e].answer_w;
   undefine node[e].answer_t;
   undefine node[e].answer_s;
+  undefine node[e].answer_i;
   undefine node[e].last_tag;
+  undefine node[e].last_id;
+  node[e].sent_tag := true;
+  node[e].next_id  := 0;
   drop_request(e);
 end;
 
@@ -155,7 +173,13 @@ begin
     node[e].request := true;
     node[e].req_w   := w;
     node[e].req_due := true;
-    node[e].req_tag := !node[e].req_tag;
+    -- the tag toggles from the last request sent
+    node[e].req_tag := !node[e].sent_tag;
+    if node[e].next_id = IDS then
+      error "request ids exhausted";
+    endif;
+    node[e].next_id := node[e].next_id + 1;
+    node[e].req_id  := node[e].next_id;
   endif;
 end;
 
@@ -214,16 +238,23 @@ begin
   switch f.power
   case PM_NONE:
   case PM_REQ:
-    if !isundefined(node[e].last_tag) & f.tag = node[e].last_tag then
+    if node[e].answer then
+      -- answer in progress, ignored, the peer repeats it
+    elsif !isundefined(node[e].last_tag) & f.tag = node[e].last_tag then
       -- repeat of the request answered last: acknowledge, change nothing
-      if !node[e].answer then
-        node[e].answer   := true;
-        node[e].answer_w := f.width;
-        node[e].answer_t := f.tag;
-        node[e].answer_s := false;
+      if f.id != node[e].last_id then
+        error "new request taken for a repeat";
       endif;
+      node[e].answer   := true;
+      node[e].answer_w := f.width;
+      node[e].answer_t := f.tag;
+      node[e].answer_s := false;
+      node[e].answer_i := f.id;
     elsif node[e].request & narrower(node[e].req_w, f.width) then
-      -- own narrower request wins, the peer drops its own
+      -- own narrower request wins, the peer drops its own and its next
+      -- request can carry the tag answered last
+      undefine node[e].last_tag;
+      undefine node[e].last_id;
     else
       if node[e].request & node[e].req_w != f.width then
         drop_request(e);
@@ -231,12 +262,17 @@ begin
       node[e].answer   := true;
       node[e].answer_w := f.width;
       node[e].answer_t := f.tag;
-      node[e].last_tag := f.tag;
       node[e].answer_s := true;
+      node[e].answer_i := f.id;
+      node[e].last_tag := f.tag;
+      node[e].last_id  := f.id;
     endif;
   case PM_ACK:
     -- a repeated acknowledge of a completed request is ignored
     if node[e].request & node[e].req_w = f.width & node[e].req_tag = f.tag then
+      if f.id != node[e].req_id then
+        error "acknowledge of another request completes it";
+      endif;
       node[e].width := f.width;
       drop_request(e);
       start_request(e, node[e].target);
@@ -254,7 +290,6 @@ begin
     node[e].seen    := false;
     node[e].target  := X8;
     node[e].session := 0;
-    node[e].req_tag := false;
     undefine node[e].partner;
     clear_width(e);
     chan[e].fill := 0;
@@ -314,6 +349,7 @@ ruleset e : end_t do
     f.power := PM_ACK;
     f.width := node[e].answer_w;
     f.tag   := node[e].answer_t;
+    f.id    := node[e].answer_i;
     push(e, f);
     if node[e].answer_s then
       node[e].width := node[e].answer_w;
@@ -322,6 +358,7 @@ ruleset e : end_t do
     undefine node[e].answer_w;
     undefine node[e].answer_t;
     undefine node[e].answer_s;
+    undefine node[e].answer_i;
   end;
 
   rule "send width request"
@@ -334,8 +371,10 @@ ruleset e : end_t do
     f.power := PM_REQ;
     f.width := node[e].req_w;
     f.tag   := node[e].req_tag;
+    f.id    := node[e].req_id;
     push(e, f);
-    node[e].req_due := false;
+    node[e].sent_tag := node[e].req_tag;
+    node[e].req_due  := false;
   end;
 
   rule "width timeout"

@@ -1078,6 +1078,97 @@ module tb_pwr_mgr;
     if (n_ack(1, WIDTH_X4) != 0) fail("end 1 answered the wider request");
   endtask
 
+  // ===========================================================================
+  // Width request tags after a drop
+  // ===========================================================================
+  // A request dropped before it left leaves the tag of the last one sent
+  task automatic test_tag_dropped_unsent();
+    bring_up();
+    traffic[0] <= 1'b1;
+    traffic[1] <= 1'b1;
+    wait_width(WIDTH_X8, 100, "link-up at x8");
+
+    write_target(0, WIDTH_X2);
+    wait_width(WIDTH_X2, 4 * WIDTH_TIMEOUT, "x2 from end 0");
+    check_lanes(WIDTH_X2);
+    if (n_sent_pmsg[0][PMSG_REQ1_X2] != 1) fail("end 0 did not send REQ1_X2");
+
+    ready_delay[0] = 400;
+    write_target(0, WIDTH_X8);
+    wait_cycles(20);
+    write_target(1, WIDTH_X4);
+    wait_width(WIDTH_X4, 1000, "x4 over the waiting x8");
+    if (n_req(0, WIDTH_X8) != 1) fail("the dropped x8 request left");
+    if (n_sent_pmsg[1][PMSG_REQ1_X4] == 0 || n_sent_pmsg[0][PMSG_ACK1_X4] == 0)
+      fail("REQ1_X4 of end 1 not answered");
+
+    ready_delay[0] = 10;
+    wait_cycles(600);
+    write_target(0, WIDTH_X8);
+    wait_width(WIDTH_X8, 4 * WIDTH_TIMEOUT, "x8 after the dropped request");
+    check_lanes(WIDTH_X8);
+    if (n_sent_pmsg[0][PMSG_REQ_X8] != 2 || n_sent_pmsg[0][PMSG_REQ1_X8] != 0)
+      fail("end 0 did not send REQ_X8 with tag 0");
+    if (n_sent_pmsg[1][PMSG_ACK_X8] != 2) fail("REQ_X8 of end 0 not answered");
+    for (int e = 0; e < ENDS; e++) begin
+      if (n_width[e] != 4) fail($sformatf("end %0d width events %0d", e, n_width[e]));
+    end
+  endtask
+
+  // Narrowing crossings swept over the write time of end 0
+  int unsigned n_drop_unsent;
+  always @(posedge clk) begin
+    if (g_end[0].u_mgr.u_width.drop_own && g_end[0].u_mgr.u_width.ini_state_q != 2'd3)
+      n_drop_unsent++;
+  end
+
+  task automatic test_tag_sweep();
+    bring_up();
+    traffic[0] <= 1'b1;
+    traffic[1] <= 1'b1;
+    wait_width(WIDTH_X8, 100, "link-up at x8");
+    for (int delta = 0; delta < 70; delta++) begin
+      fork
+        write_target(1, WIDTH_X2);
+        begin
+          wait_cycles(delta);
+          write_target(0, WIDTH_X4);
+        end
+      join
+
+      // A write that meets the answered x2 asks for x4 afterwards
+      wait_cycles(6 * WIDTH_TIMEOUT);
+      if (tx_width_cur[0] != tx_width_cur[1] || status[0].width_busy || status[1].width_busy
+          || tx_width_cur[0] == WIDTH_X8)
+        fail($sformatf("crossing at delta %0d did not settle", delta));
+      write_target(0, WIDTH_X8);
+      wait_width(WIDTH_X8, 4 * WIDTH_TIMEOUT, $sformatf("x8 after the crossing, delta %0d", delta));
+      check_lanes(WIDTH_X8);
+    end
+    if (n_drop_unsent == 0) fail("no request dropped before its wait state");
+  endtask
+
+  // A request lost on the wire and then dropped for a narrower one
+  task automatic test_tag_lost_dropped();
+    bring_up();
+    traffic[0] <= 1'b1;
+    traffic[1] <= 1'b1;
+    wait_width(WIDTH_X8, 100, "link-up at x8");
+    write_target(0, WIDTH_X2);
+    wait_width(WIDTH_X2, 4 * WIDTH_TIMEOUT, "x2 from end 0");
+    check_lanes(WIDTH_X2);
+
+    drop_req[0] = 1;
+    write_target(0, WIDTH_X8);
+    wait_cycles(20);
+    write_target(1, WIDTH_X4);
+    wait_width(WIDTH_X4, 1000, "x4 over the lost x8");
+    wait_cycles(600);
+    write_target(0, WIDTH_X8);
+    wait_width(WIDTH_X8, 4 * WIDTH_TIMEOUT, "x8 after the lost request");
+    check_lanes(WIDTH_X8);
+  endtask
+
   // STATUS of end 0 read over APB, back to back from the read after a CTRL write. WIDTH_BUSY
   // must be set in every read until the written width is in force, and clear from then on.
   localparam logic [11:0] A_CTRL = 12'h004;
@@ -1622,6 +1713,9 @@ module tb_pwr_mgr;
       "pwr_stale_ack":                        test_stale_ack();
       "pwr_tag_after_ignore":                 test_tag_after_ignore();
       "pwr_held_discarded":                   test_held_discarded();
+      "pwr_tag_dropped_unsent":               test_tag_dropped_unsent();
+      "pwr_tag_sweep":                        test_tag_sweep();
+      "pwr_tag_lost_dropped":                 test_tag_lost_dropped();
       "pwr_retrain":                          test_retrain();
       "pwr_standby":                          test_standby();
       "pwr_standby_race":                     test_standby_race();
