@@ -74,6 +74,7 @@ module pyl_tb_tl_mgr
   int unsigned w_beat;
   int          ar_cur;
   int unsigned w_lead_pct;
+  int unsigned w_stall;
   bit          seeded;
 
   // Handshake cycles seen by the latency test
@@ -92,6 +93,7 @@ module pyl_tb_tl_mgr
     w_cur      = -1;
     ar_cur     = -1;
     w_beat     = 0;
+    w_stall    = 0;
     w_lead_pct = 50;
     ar_hs_count = 0;
     aw_hs_count = 0;
@@ -196,7 +198,12 @@ module pyl_tb_tl_mgr
         aw_hs_count++;
         aw_cur = -1;
       end
-      if (aw_cur < 0 && aw_q.size() != 0 && $urandom_range(99) < mgr_valid_pct[SIDE]) begin
+      // With W first, AW waits for its last W beat, or for a W held back
+      // 16 cycles by a subordinate that takes no data ahead of its address
+      if (wvalid_o && !wready_i) w_stall++;
+      else w_stall = 0;
+      if (aw_cur < 0 && aw_q.size() != 0 && $urandom_range(99) < mgr_valid_pct[SIDE] &&
+          (!mgr_w_first[SIDE] || w_complete.exists(aw_q[0]) || w_stall >= 16)) begin
         aw_cur    = aw_q.pop_front();
         awid_o    <= ID_W'(txns[aw_cur].id);
         awaddr_o  <= ADDR_W'(txns[aw_cur].addr);

@@ -64,6 +64,8 @@ module pyl_tb_tl_monitor
   slot_t       rx_msg[16];
   int unsigned rx_have;
   int unsigned rx_need;
+  longint      tx_begin;
+  longint      rx_begin;
 
   // Session as seen on the streams
   bit          sent;
@@ -505,8 +507,9 @@ module pyl_tb_tl_monitor
         for (int unsigned s = 0; s < count; s++) begin
           if (tx_need == 0) begin
             if (!tx_tuser_i[s]) tl_error($sformatf("%s: slot %0d starts a message without its TUSER mark", who(), s));
-            tx_need = tx_tdata_i[128*s+:4] + 1;
-            tx_have = 0;
+            tx_need  = tx_tdata_i[128*s+:4] + 1;
+            tx_have  = 0;
+            tx_begin = now();
             tx_start_at[SIDE][tx_tdata_i[128*s+4+:4]] = now();
             if (now() - reset_seen < QUIET_CYCLES - 1)
               tl_error($sformatf("%s: message type %0h sent %0d cycles after reset, within the quiet time of %0d", who(),
@@ -520,6 +523,7 @@ module pyl_tb_tl_monitor
           tx_have++;
           ends = (tx_have == tx_need);
           if (ends) begin
+            if (msg_log_on) tx_log[SIDE].push_back('{start: tx_begin, stop: now(), hdr: tx_msg[0]});
             tx_message(tx_msg, tx_have);
             tx_need = 0;
           end
@@ -538,13 +542,15 @@ module pyl_tb_tl_monitor
           count = kept_slots(rx_tkeep_i, ok);
           for (int unsigned s = 0; s < count; s++) begin
             if (rx_tuser_i[s]) begin
-              rx_need = rx_tdata_i[128*s+:4] + 1;
-              rx_have = 0;
+              rx_need  = rx_tdata_i[128*s+:4] + 1;
+              rx_have  = 0;
+              rx_begin = now();
             end
             if (rx_need == 0) continue;
             rx_msg[rx_have] = rx_tdata_i[128*s+:128];
             rx_have++;
             if (rx_have == rx_need) begin
+              if (msg_log_on) rx_log[SIDE].push_back('{start: rx_begin, stop: now(), hdr: rx_msg[0]});
               rx_message(rx_msg, rx_have);
               rx_need = 0;
             end

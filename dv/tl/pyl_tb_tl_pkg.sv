@@ -92,6 +92,7 @@ package pyl_tb_tl_pkg;
     longint          t_first_sent;
     int unsigned     far_hits;
     bit              kept;
+    int              drop_part;
   } txn_t;
 
   // ===========================================================================
@@ -156,6 +157,7 @@ package pyl_tb_tl_pkg;
   int unsigned     mgr_rready_pct[SIDES];
   int unsigned     mgr_bready_pct[SIDES];
   int unsigned     mgr_valid_pct[SIDES];
+  bit              mgr_w_first[SIDES];
   int unsigned     mem_ready_pct[SIDES];
   int unsigned     mem_lat_min[SIDES];
   int unsigned     mem_lat_max[SIDES];
@@ -190,6 +192,12 @@ package pyl_tb_tl_pkg;
   logic [127:0]    stream_inject[SIDES][$];
   longint unsigned stream_slots_out[SIDES];
 
+  // A message slipped in right after a chosen message, with its header type and ID
+  int              stream_after_type[SIDES];
+  int unsigned     stream_after_id[SIDES];
+  int unsigned     stream_after_skip[SIDES];
+  logic [127:0]    stream_after_slots[SIDES][$];
+
   // Message counts and times seen by the monitors, per instance
   longint unsigned tx_msgs[SIDES];
   longint unsigned tx_type_msgs[SIDES][16];
@@ -202,6 +210,17 @@ package pyl_tb_tl_pkg;
   longint unsigned tx_p_data_slots[SIDES];
   longint unsigned tx_cpl_data_slots[SIDES];
   bit              ctrl_enable[SIDES];
+
+  // Every message at both slot streams of an instance, kept while msg_log_on
+  typedef struct {
+    longint       start;
+    longint       stop;
+    logic [127:0] hdr;
+  } msg_log_t;
+
+  bit              msg_log_on;
+  msg_log_t        tx_log[SIDES][$];
+  msg_log_t        rx_log[SIDES][$];
 
   // ===========================================================================
   // Reporting
@@ -233,6 +252,7 @@ package pyl_tb_tl_pkg;
       mgr_rready_pct[s]     = 100;
       mgr_bready_pct[s]     = 100;
       mgr_valid_pct[s]      = 100;
+      mgr_w_first[s]        = 1'b0;
       mem_ready_pct[s]      = 100;
       mem_lat_min[s]        = 2;
       mem_lat_max[s]        = 2;
@@ -251,6 +271,8 @@ package pyl_tb_tl_pkg;
       stream_repack[s]         = 1'b0;
       stream_cut_type[s]       = -1;
       stream_between_aborts[s] = 0;
+      stream_after_type[s]     = -1;
+      stream_after_skip[s]     = 0;
     end
     for (int s = 0; s < SIDES; s++) begin
       cut_seen_at[s] = -1;
@@ -450,6 +472,7 @@ package pyl_tb_tl_pkg;
     t.t_first_sent  = -1;
     t.far_hits      = 0;
     t.kept          = 1'b0;
+    t.drop_part     = -1;
     txns[idx]       = t;
     txn_count++;
     return idx;
@@ -921,6 +944,24 @@ package pyl_tb_tl_pkg;
   // ===========================================================================
   // Far manager port, called by the memory model of side mem_side
   // ===========================================================================
+  // A part that the far receiver dropped is never issued
+  function automatic bit all_issued(int idx);
+    if (txns[idx].parts_issued == txns[idx].parts) return 1'b1;
+    return txns[idx].drop_part >= 0 && txns[idx].drop_part == int'(txns[idx].parts) - 1 &&
+           txns[idx].parts_issued == txns[idx].parts - 1;
+  endfunction
+
+  // Bytes of a part that the far receiver dropped keep their old values.
+  // Called after the request handshake, which entered the new ones.
+  function automatic void revert_part(int idx);
+    longint unsigned key;
+    for (int c = int'(txns[idx].ccount) - 1; c >= 0; c--) begin
+      if (part_of_beat(idx, chg_beat[txns[idx].cbase + c]) != txns[idx].drop_part) continue;
+      key          = chg_key[txns[idx].cbase + c];
+      exp_mem[key] = chg_old[txns[idx].cbase + c];
+    end
+  endfunction
+
   function automatic int far_request(int unsigned mem_side, bit write, int unsigned id,
                                      longint unsigned addr, int unsigned len, int unsigned size,
                                      int unsigned burst, int unsigned lock, int unsigned cache,
@@ -929,6 +970,7 @@ package pyl_tb_tl_pkg;
     int              idx;
     int              hit = -1;
     int              pos = -1;
+    int unsigned     first;
     longint unsigned part_addr;
     int unsigned     part_len;
     far_reqs[mem_side]++;
@@ -941,8 +983,10 @@ package pyl_tb_tl_pkg;
       idx = issue_pending[s][i];
       if (txns[idx].write != write || txns[idx].parts_issued >= txns[idx].parts) continue;
       if (!write && txns[idx].id != id) continue;
-      for (int unsigned k = txns[idx].parts_issued; k < txns[idx].parts; k++) begin
-        if (k != txns[idx].parts_issued && txns[idx].mode == MODE_UP) break;
+      first = txns[idx].parts_issued;
+      if (first == txns[idx].drop_part) first++;
+      for (int unsigned k = first; k < txns[idx].parts; k++) begin
+        if (k != first && txns[idx].mode == MODE_UP) break;
         if (txns[idx].tracked && k >= txns[idx].parts_sent) break;
         part_fields(idx, k, part_addr, part_len);
         if (part_addr != addr || part_len != len || txns[idx].size != size ||
@@ -980,7 +1024,7 @@ package pyl_tb_tl_pkg;
       txns[hit].t_far_issue = now();
       check_np_issue(hit);
     end
-    if (txns[hit].parts_issued == txns[hit].parts) begin
+    if (all_issued(hit)) begin
       foreach (issue_pending[s][i]) begin
         if (issue_pending[s][i] == hit) begin
           issue_pending[s].delete(i);
@@ -1026,6 +1070,7 @@ package pyl_tb_tl_pkg;
     if (txns[idx].mode == MODE_DOWN) return RESP_SLVERR;
     if (region == REGION_HANG) return RESP_SLVERR;
     if (txns[idx].write && txns[idx].posted) return RESP_OKAY;
+    if (txns[idx].drop_part >= 0 && region_resp(region) != RESP_DECERR) return RESP_SLVERR;
     return region_resp(region);
   endfunction
 
@@ -1043,7 +1088,7 @@ package pyl_tb_tl_pkg;
     if (resp == RESP_DECERR) decerr_cycles[txns[idx].side][now()] = 1'b1;
     if (txns[idx].t_first_resp < 0) txns[idx].t_first_resp = now();
     last_activity[txns[idx].side] = now();
-    if (resp == RESP_SLVERR && txns[idx].mode != MODE_DOWN) make_uncertain(idx);
+    if (resp == RESP_SLVERR && txns[idx].mode != MODE_DOWN && txns[idx].drop_part < 0) make_uncertain(idx);
     if (txns[idx].posted_either && np_wr_maybe[txns[idx].side].exists(txns[idx].id) &&
         np_wr_maybe[txns[idx].side][txns[idx].id] != 0) begin
       np_wr_maybe[txns[idx].side][txns[idx].id]--;
@@ -1223,7 +1268,7 @@ package pyl_tb_tl_pkg;
     // Every request carried in a session issued exactly once per part
     foreach (txns[i]) begin
       if (txns[i].mode == MODE_UP && txns[i].responded && !txns[i].excused &&
-          txns[i].parts_issued != txns[i].parts && !(txns[i].late_ok && txns[i].got_resp == RESP_SLVERR) &&
+          !all_issued(i) && !(txns[i].late_ok && txns[i].got_resp == RESP_SLVERR) &&
           region_of(txns[i].addr) != REGION_HANG)
         tl_error($sformatf("%s issued %0d times at the far port, expected %0d", txn_text(i),
                            txns[i].parts_issued, txns[i].parts));

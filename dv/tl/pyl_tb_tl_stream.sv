@@ -50,6 +50,8 @@ module pyl_tb_tl_stream
   bit          abort_due;
   bit          in_seeded;
   bit          out_seeded;
+  logic [3:0]  in_type;
+  logic [15:0] in_id;
 
   initial begin
     in_left    = 0;
@@ -99,6 +101,8 @@ module pyl_tb_tl_stream
           slot = s_tdata_i[128*s+:128];
           sop  = s_tuser_i[s];
           if (sop) begin
+            in_type    = slot[7:4];
+            in_id      = slot[31:16];
             in_left    = slot[3:0] + 1;
             in_cutting = 1'b0;
             if (link_up_i) in_drop = 1'b0;
@@ -122,6 +126,19 @@ module pyl_tb_tl_stream
             continue;
           end
           push(slot, sop, eom, 1'b0, 1'b0);
+
+          // A message slipped in behind the chosen one, ahead of the rest of the beat
+          if (eom && stream_after_type[DIR] >= 0 && in_type == 4'(stream_after_type[DIR]) &&
+              in_id == 16'(stream_after_id[DIR])) begin
+            if (stream_after_skip[DIR] != 0) begin
+              stream_after_skip[DIR]--;
+            end else begin
+              foreach (stream_after_slots[DIR][i])
+                push(stream_after_slots[DIR][i], i == 0, i == stream_after_slots[DIR].size() - 1, 1'b0, 1'b0);
+              stream_after_slots[DIR].delete();
+              stream_after_type[DIR] = -1;
+            end
+          end
         end
       end else if (in_left == 0 && link_up_i) begin
 

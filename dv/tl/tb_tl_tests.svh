@@ -1723,6 +1723,9 @@
       "rv_np_write_offered":  test_rv_np_write_offered();
       "rv_np_write_restart":  test_rv_np_write_restart();
       "rv_posted_cut_down":   test_rv_posted_cut_down();
+      "latency_shapes_tx", "latency_shapes_rx":
+        test_latency_shapes(test_name == "latency_shapes_rx");
+      "np_split_malformed":   test_np_split_malformed();
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $finish;
@@ -2104,5 +2107,413 @@
     wait_quiet(50000);
     traffic(200, 16, 1, 1, 0, 50);
     wait_quiet(100000);
+    finish_test(1'b0);
+  endtask
+
+  // ===========================================================================
+  // Latency of every path over message shapes
+  // ===========================================================================
+  // Port events of one shape: A's subordinate port and B's manager port
+  longint lat_aw[$];
+  longint lat_w[$];
+  longint lat_ar[$];
+  longint lat_r[$];
+  longint lat_b[$];
+  longint far_aw[$];
+  longint far_ar[$];
+  longint far_r[$];
+  longint far_b[$];
+  bit     lat_b_held;
+  bit     far_aw_held;
+  bit     far_ar_held;
+
+  // A new AW, AR or B is one whose valid was not held from the edge before.
+  // RREADY is held high, so every R beat is taken at its first RVALID.
+  always @(posedge clk) begin
+    if (msg_log_on) begin
+      if (s_awvalid[SIDE_A] && s_awready[SIDE_A]) lat_aw.push_back(now());
+      if (s_wvalid[SIDE_A] && s_wready[SIDE_A]) lat_w.push_back(now());
+      if (s_arvalid[SIDE_A] && s_arready[SIDE_A]) lat_ar.push_back(now());
+      if (s_rvalid[SIDE_A] && s_rready[SIDE_A]) lat_r.push_back(now());
+      if (s_bvalid[SIDE_A] && !lat_b_held) lat_b.push_back(now());
+      if (m_awvalid[SIDE_B] && !far_aw_held) far_aw.push_back(now());
+      if (m_arvalid[SIDE_B] && !far_ar_held) far_ar.push_back(now());
+      if (m_rvalid[SIDE_B] && m_rready[SIDE_B]) far_r.push_back(now());
+      if (m_bvalid[SIDE_B] && m_bready[SIDE_B]) far_b.push_back(now());
+    end
+    lat_b_held  = s_bvalid[SIDE_A] && !s_bready[SIDE_A];
+    far_aw_held = m_awvalid[SIDE_B] && !m_awready[SIDE_B];
+    far_ar_held = m_arvalid[SIDE_B] && !m_arready[SIDE_B];
+  end
+
+  typedef struct {
+    bit          write;
+    bit          posted;
+    bit          sparse;
+    bit          w_first;
+    int unsigned size;
+    int unsigned len;
+    int unsigned far_rvalid_pct;
+  } shape_t;
+
+  function automatic string shape_text(shape_t shape);
+    string kind    = "read";
+    string strobes = shape.sparse ? "sparse" : "full";
+    string order   = shape.w_first ? "before" : "with";
+    if (!shape.write)
+      return $sformatf("%s of %0d beats of size %0d, far R valid %0d%%", kind, shape.len + 1, shape.size,
+                       shape.far_rvalid_pct);
+    kind = shape.posted ? "posted write" : "non-posted write";
+    return $sformatf("%s of %0d beats of size %0d, %s strobes, W %s AW", kind, shape.len + 1, shape.size, strobes,
+                     order);
+  endfunction
+
+  function automatic bit is_request(logic [127:0] h);
+    return h[7:4] inside {MSG_P_WR, MSG_P_DATA, MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD};
+  endfunction
+
+  function automatic int unsigned chunk_beats(int unsigned size);
+    return size > 4 ? 8 >> (size - 4) : 8;
+  endfunction
+
+  function automatic void lat_clear();
+    for (int s = 0; s < SIDES; s++) begin
+      tx_log[s].delete();
+      rx_log[s].delete();
+    end
+    lat_aw.delete();
+    lat_w.delete();
+    lat_ar.delete();
+    lat_r.delete();
+    lat_b.delete();
+    far_aw.delete();
+    far_ar.delete();
+    far_r.delete();
+    far_b.delete();
+  endfunction
+
+  // Every beat of the write has at least one container byte with its strobe clear
+  function automatic void make_sparse(int idx);
+    logic [63:0] lanes;
+    logic [63:0] strb;
+    for (int unsigned n = 0; n <= txns[idx].len; n++) begin
+      lanes = txn_lanes(idx, n);
+      strb  = lanes & {$urandom, $urandom};
+      for (int l = 0; l < 64; l++) begin
+        if (lanes[l]) begin
+          strb[l] = 1'b0;
+          break;
+        end
+      end
+      wstrb_store[txns[idx].wbase + n] = strb;
+    end
+  endfunction
+
+  // Paths ending at tx_axis have even numbers, paths starting at rx_axis odd ones
+  localparam int unsigned PATHS = 8;
+
+  string       lat_names[PATHS] = '{"rd_req_to_tx", "rd_rx_to_arvalid", "rd_r_to_tx", "rd_rx_to_rvalid",
+                                    "wr_req_to_tx", "wr_rx_to_awvalid", "wr_b_to_tx", "wr_rx_to_bvalid"};
+  longint      lat_worst[PATHS];
+  int unsigned lat_measured[PATHS];
+  int unsigned lat_skipped[PATHS];
+  bit          lat_rx_paths;
+
+  function automatic void lat_judge(int unsigned p, longint path, string what);
+    if (path > lat_worst[p]) lat_worst[p] = path;
+    lat_measured[p]++;
+    if (path > LATENCY_LIMIT && p[0] == lat_rx_paths)
+      tl_error($sformatf("latency %s of %0d cycles, limit %0d: %s", lat_names[p], path, LATENCY_LIMIT, what));
+  endfunction
+
+  task automatic test_latency_shapes(bit rx_paths);
+    shape_t      shapes[$];
+    shape_t      shape;
+    int          idx;
+    longint      path;
+    longint      ref_at;
+    longint      limit;
+    int unsigned p;
+    int unsigned k;
+    int unsigned beat;
+    int unsigned first_beats;
+    msg_log_t    reqs[$];
+    msg_log_t    cpls[$];
+    longint      txn_end[$];
+    longint      open_worst = 0;
+    int unsigned open_count = 0;
+    bit          waits_data;
+    int unsigned read_shapes[11][3] = '{'{6, 0, 100}, '{6, 1, 100}, '{6, 3, 100}, '{6, 15, 100}, '{6, 15, 25},
+                                        '{2, 0, 100}, '{2, 7, 100}, '{2, 15, 25}, '{5, 3, 100}, '{4, 7, 100},
+                                        '{6, 31, 100}};
+    int unsigned write_shapes[11][3] = '{'{6, 0, 0}, '{6, 0, 1}, '{2, 0, 0}, '{6, 1, 1}, '{6, 3, 1}, '{6, 15, 1},
+                                         '{2, 3, 1}, '{2, 7, 1}, '{5, 1, 1}, '{5, 3, 1}, '{6, 31, 1}};
+    start(400000);
+    lat_rx_paths       = rx_paths;
+    u_mgr_a.w_lead_pct = 100;
+
+    // Far responses 40 cycles after the request, past the 24 cycles within
+    // which the credit update for the request starts
+    mem_lat_min[SIDE_B] = 40;
+    mem_lat_max[SIDE_B] = 40;
+
+    foreach (read_shapes[i]) begin
+      shape = '{write: 1'b0, posted: 1'b0, sparse: 1'b0, w_first: 1'b0, size: read_shapes[i][0],
+                len: read_shapes[i][1], far_rvalid_pct: read_shapes[i][2]};
+      shapes.push_back(shape);
+    end
+    for (int kind = 0; kind < 4; kind++) begin
+      foreach (write_shapes[i]) begin
+        shape = '{write: 1'b1, posted: kind[0], sparse: kind[1], w_first: write_shapes[i][2] != 0,
+                  size: write_shapes[i][0], len: write_shapes[i][1], far_rvalid_pct: 100};
+        shapes.push_back(shape);
+      end
+    end
+    foreach (lat_worst[i]) begin
+      lat_worst[i]    = 0;
+      lat_measured[i] = 0;
+      lat_skipped[i]  = 0;
+    end
+
+    foreach (shapes[s]) begin
+      shape = shapes[s];
+
+      // Idle pair: no message at either end for twice the 24 cycles within
+      // which a credit update starts
+      wait_quiet(20000);
+      limit = now() + 2000;
+      while ((now() - tx_last_msg_at[SIDE_A] < 48 || now() - tx_last_msg_at[SIDE_B] < 48) && now() < limit)
+        @(posedge clk);
+
+      lat_clear();
+      msg_log_on             = 1'b1;
+      mgr_w_first[SIDE_A]    = shape.w_first;
+      mem_rvalid_pct[SIDE_B] = shape.far_rvalid_pct;
+      idx = make(SIDE_A, shape.write, REGION_MEM, BURST_INCR, shape.size, shape.len,
+                 shape.write ? (shape.posted ? 4'b0011 : 4'b0010) : 4'b0010, 0, 1, 0, 1'b1);
+      if (shape.sparse) make_sparse(idx);
+      submit(idx);
+      wait_done(idx, 5000);
+      wait_quiet(5000);
+      repeat (60) @(posedge clk);
+      msg_log_on = 1'b0;
+
+      // Request to its first slot at A's tx_axis, from the AR handshake, from
+      // the AW handshake when the first chunk's data is in, or from the W beat
+      // of a one-beat write. Other writes wait for data, which no figure bounds.
+      reqs.delete();
+      foreach (tx_log[SIDE_A][i]) if (is_request(tx_log[SIDE_A][i].hdr)) reqs.push_back(tx_log[SIDE_A][i]);
+      p           = shape.write ? 4 : 0;
+      first_beats = shape.len + 1 < chunk_beats(shape.size) ? shape.len + 1 : chunk_beats(shape.size);
+      if (reqs.size() == 0 || (shape.write ? lat_aw.size() == 0 || lat_w.size() < first_beats : lat_ar.size() == 0)) begin
+        tl_error($sformatf("no request message or handshake logged for the %s", shape_text(shape)));
+        continue;
+      end
+      ref_at     = shape.write ? (lat_aw[0] > lat_w[first_beats - 1] ? lat_aw[0] : lat_w[first_beats - 1]) : lat_ar[0];
+      path       = reqs[0].start - ref_at;
+      waits_data = shape.write && shape.len != 0 && lat_w[first_beats - 1] > lat_aw[0];
+      if (waits_data) begin
+        $display("INFO %s: last W beat of the first chunk taken %0d cycles after the AW, first slot %0d cycles after it",
+                 shape_text(shape), lat_w[first_beats - 1] - lat_aw[0], path);
+        if (path > open_worst) open_worst = path;
+        open_count++;
+      end else begin
+        lat_judge(p, path, $sformatf("%s, first message of %0d slots", shape_text(shape), reqs[0].hdr[3:0] + 1));
+      end
+
+      // Last slot of each transaction's request at B's rx_axis to its AWVALID or ARVALID
+      txn_end.delete();
+      foreach (rx_log[SIDE_B][i]) begin
+        if (!is_request(rx_log[SIDE_B][i].hdr)) continue;
+        if (!shape.write || rx_log[SIDE_B][i].hdr[41]) txn_end.push_back(rx_log[SIDE_B][i].stop);
+      end
+      p = shape.write ? 5 : 1;
+      if (txn_end.size() != (shape.write ? far_aw.size() : far_ar.size()))
+        tl_error($sformatf("%0d transactions received at B and %0d issued, %s", txn_end.size(),
+                           shape.write ? far_aw.size() : far_ar.size(), shape_text(shape)));
+      foreach (txn_end[i]) begin
+        if (i >= (shape.write ? far_aw.size() : far_ar.size())) break;
+        lat_judge(p, (shape.write ? far_aw[i] : far_ar[i]) - txn_end[i],
+                  $sformatf("%s, transaction %0d", shape_text(shape), i));
+      end
+
+      // Far response to the first slot of its completion at B's tx_axis, taken
+      // only where the completion found tx_axis free of earlier messages
+      p = shape.write ? 6 : 2;
+      k = 0;
+      cpls.delete();
+      foreach (tx_log[SIDE_B][i]) begin
+        if (!(tx_log[SIDE_B][i].hdr[7:4] inside {MSG_CPL_RD, MSG_CPL_WR})) continue;
+        if (cpls.size() != 0 && (shape.write || tx_log[SIDE_B][i].hdr[35:32] == 0)) k++;
+        cpls.push_back(tx_log[SIDE_B][i]);
+        beat = shape.write ? k : TXN_BEATS * k + tx_log[SIDE_B][i].hdr[35:32] + tx_log[SIDE_B][i].hdr[40:36] - 1;
+        if (beat >= (shape.write ? far_b.size() : far_r.size())) begin
+          tl_error($sformatf("completion %0d at B without its far response, %s", cpls.size() - 1, shape_text(shape)));
+          break;
+        end
+        ref_at = shape.write ? far_b[beat] : far_r[beat];
+        if (i > 0 && tx_log[SIDE_B][i - 1].stop >= ref_at) begin
+          lat_skipped[p]++;
+          continue;
+        end
+        lat_judge(p, tx_log[SIDE_B][i].start - ref_at, $sformatf("%s, completion %0d of %0d slots", shape_text(shape),
+                                                                 cpls.size() - 1, tx_log[SIDE_B][i].hdr[3:0] + 1));
+      end
+      if ((!shape.write || !shape.posted) && cpls.size() == 0)
+        tl_error($sformatf("no completion sent by B, %s", shape_text(shape)));
+
+      // Last slot of a completion at A's rx_axis to BVALID, or to its first
+      // RVALID where R had returned every earlier beat
+      p = shape.write ? 7 : 3;
+      cpls.delete();
+      foreach (rx_log[SIDE_A][i])
+        if (rx_log[SIDE_A][i].hdr[7:4] inside {MSG_CPL_RD, MSG_CPL_WR}) cpls.push_back(rx_log[SIDE_A][i]);
+      if (shape.write && cpls.size() != 0) begin
+        if (lat_b.size() == 0) tl_error($sformatf("no BVALID at A, %s", shape_text(shape)));
+        else lat_judge(p, lat_b[0] - cpls[cpls.size() - 1].stop, shape_text(shape));
+      end
+      k = 0;
+      foreach (cpls[i]) begin
+        if (shape.write) break;
+        if (i > 0 && cpls[i].hdr[35:32] == 0) k++;
+        beat = TXN_BEATS * k + cpls[i].hdr[35:32];
+        if (beat >= lat_r.size()) begin
+          tl_error($sformatf("completion %0d at A without its R beats, %s", i, shape_text(shape)));
+          break;
+        end
+        if (beat > 0 && lat_r[beat - 1] > cpls[i].stop) begin
+          lat_skipped[p]++;
+          continue;
+        end
+        lat_judge(p, lat_r[beat] - cpls[i].stop, $sformatf("%s, completion from beat %0d ending at cycle %0d, R idle since %0d",
+                                                            shape_text(shape), beat, cpls[i].stop,
+                                                            beat > 0 ? lat_r[beat - 1] : -1));
+      end
+    end
+
+    for (int i = 0; i < PATHS; i++) begin
+      if (i % 2 != rx_paths) continue;
+      $display("MEASURE latency_shapes_%s %0d cycles (limit %0d) over %0d paths, %0d behind earlier traffic",
+               lat_names[i], lat_worst[i], LATENCY_LIMIT, lat_measured[i], lat_skipped[i]);
+      if (lat_measured[i] == 0) tl_error($sformatf("no %s path measured", lat_names[i]));
+    end
+    if (!rx_paths)
+      $display("MEASURE latency_shapes_wr_data_to_tx %0d cycles over %0d writes whose first chunk came after the AW",
+               open_worst, open_count);
+    mgr_w_first[SIDE_A]    = 1'b0;
+    mem_rvalid_pct[SIDE_B] = 100;
+    wait_quiet(20000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Split non-posted write with one transaction dropped by the far receiver
+  // ===========================================================================
+  // A malformed NP_RD lands between the first and second chunk of one
+  // transaction of a 64-beat burst. The far end drops that transaction, so
+  // only the completion timer answers it, and the burst's BRESP is SLVERR.
+  task automatic test_np_split_malformed();
+    int unsigned     timeout  = 1000;
+    int unsigned     lands[3] = '{0, 2, 3};
+    int unsigned     burst_id = 5;
+    int unsigned     other_id = 6;
+    logic [127:0]    data     = {4{32'h5A5A_5A5A}};
+    int              burst;
+    int              idx;
+    int              later[$];
+    int unsigned     seen;
+    longint          part_start;
+    longint          window_end;
+    logic [31:0]     malformed_before;
+    logic [31:0]     malformed_after;
+    start(200000);
+    apb_write(SIDE_A, REG_CPL_TIMEOUT, timeout);
+    for (int s = 0; s < SIDES; s++) stream_delay[s] = 33;
+    msg_log_on = 1'b1;
+
+    foreach (lands[v]) begin
+      counter(SIDE_B, CNT_MALFORMED, malformed_before);
+      tx_log[SIDE_A].delete();
+      later.delete();
+
+      // 64 beats of 4 bytes, four transactions of two chunks each
+      burst = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 2, 63, 4'b0010, 0, burst_id, 0, 1'b1);
+      txns[burst].drop_part = lands[v];
+      stream_after_slots[SIDE_A].delete();
+      stream_after_slots[SIDE_A].push_back(request(MSG_NP_RD, 1, 2, BURST_INCR));
+      stream_after_slots[SIDE_A].push_back(data);
+      stream_after_id[SIDE_A]   = burst_id;
+      stream_after_skip[SIDE_A] = lands[v];
+      stream_after_type[SIDE_A] = MSG_NP_WR;
+      submit(burst);
+
+      // Writes of another ID and of the same ID right behind the burst
+      idx = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 2, 7, 4'b0010, 0, other_id, 0, 1'b1);
+      submit(idx);
+      later.push_back(idx);
+      idx = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 2, 7, 4'b0010, 0, burst_id, 0, 1'b1);
+      submit(idx);
+      later.push_back(idx);
+      while (!txns[burst].handshaken) @(posedge clk);
+      revert_part(burst);
+
+      // The dropped transaction's request leaves A, and the malformed message follows it
+      part_start = -1;
+      while (part_start < 0 && now() < txns[burst].t_req + 2000) begin
+        @(posedge clk);
+        seen = 0;
+        foreach (tx_log[SIDE_A][i]) begin
+          if (tx_log[SIDE_A][i].hdr[7:4] != MSG_NP_WR || tx_log[SIDE_A][i].hdr[31:16] != burst_id) continue;
+          if (seen == lands[v]) part_start = tx_log[SIDE_A][i].start;
+          seen++;
+        end
+      end
+      if (part_start < 0) begin
+        tl_error($sformatf("transaction %0d of the burst never left A, %s", lands[v], txn_text(burst)));
+        continue;
+      end
+
+      // The timer answers between CPL_TIMEOUT after the handshake and
+      // 2 x CPL_TIMEOUT + 16 after the request is queued, plus 4 to reach BVALID
+      wait_done(burst, 2 * timeout + 16 + LATENCY_LIMIT + (part_start - txns[burst].t_req));
+      if (stream_after_type[SIDE_A] >= 0) tl_error("the malformed NP_RD was never slipped into the stream");
+      $display("MEASURE np_split_malformed_part_%0d BRESP %0d, %0d cycles after the AW, %0d after the dropped part left A",
+               lands[v], txns[burst].got_resp, txns[burst].t_resp - txns[burst].t_req, txns[burst].t_resp - part_start);
+      if (txns[burst].responded && txns[burst].t_resp - txns[burst].t_req < timeout)
+        tl_error($sformatf("burst answered %0d cycles after its AW, before the timeout of %0d, %s",
+                           txns[burst].t_resp - txns[burst].t_req, timeout, txn_text(burst)));
+      if (txns[burst].responded && txns[burst].t_resp > part_start + 2 * timeout + 16 + LATENCY_LIMIT)
+        tl_error($sformatf("burst answered %0d cycles after its dropped transaction left A, past 2 x %0d + 16 + %0d, %s",
+                           txns[burst].t_resp - part_start, timeout, LATENCY_LIMIT, txn_text(burst)));
+
+      // Further writes of both IDs, one every 100 cycles, until the dropped
+      // transaction's timer can no longer run
+      window_end = part_start + 2 * timeout + 16 + 200;
+      for (int k = 0; now() < window_end; k++) begin
+        idx = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 2, k % 3 == 2 ? 31 : 3, 4'b0010, 0,
+                   k % 2 ? burst_id : other_id + k % 3, 0, 1'b1);
+        if (idx >= 0) begin
+          submit(idx);
+          later.push_back(idx);
+        end
+        repeat (100) @(posedge clk);
+      end
+      wait_answered(later, 3 * timeout);
+      wait_quiet(20000);
+      repeat (100) @(posedge clk);
+
+      // The malformed NP_RD, the write it ended, which may count in the same
+      // cycle, and the orphaned second chunk
+      counter(SIDE_B, CNT_MALFORMED, malformed_after);
+      $display("MEASURE np_split_malformed_part_%0d MALFORMED at B grew by %0d", lands[v], malformed_after - malformed_before);
+      if (malformed_after - malformed_before < 2 || malformed_after - malformed_before > 3)
+        tl_error($sformatf("MALFORMED at B grew by %0d for the dropped transaction %0d, expected 2 or 3",
+                           malformed_after - malformed_before, lands[v]));
+    end
+
+    msg_log_on = 1'b0;
+    expect_counter(SIDE_A, CNT_TIMEOUT, 3, "TIMEOUT");
+    for (int s = 0; s < SIDES; s++) expect_counter(s, CNT_UNEXPECTED, 0, "UNEXPECTED");
+    expect_counter(SIDE_A, CNT_MALFORMED, 0, "MALFORMED");
     finish_test(1'b0);
   endtask
