@@ -121,7 +121,6 @@ module pyl_tl_req_resp
   logic       fast_ok;
   logic       npb_room;
   logic       b_push;
-  logic [1:0] acc_d, acc_q;
   logic [1:0] b_push_resp;
 
   assign rs_tag_o = serve.tag;
@@ -344,8 +343,13 @@ module pyl_tl_req_resp
   // ===========================================================================
   // Write answers
   // ===========================================================================
-  // Transactions of one non-posted burst arrive in issue order, so one
-  // accumulator holds the worst response of the burst in progress.
+  // The arrival queue keeps the transactions of one ID in issue order, but
+  // those of other IDs come between them. The worst response of an open burst
+  // is therefore held per ID, and only a burst that has met an error holds an
+  // entry. Every open burst has its ID among the non-posted IDs of the write
+  // intake, so NP_IDS entries are enough.
+  localparam int unsigned ACC_ENTRIES = NP_IDS;
+
   logic           npb_valid;
   logic           npb_pop;
   b_entry_t       npb_head;
@@ -355,31 +359,74 @@ module pyl_tl_req_resp
   b_entry_t       b_new;
   logic           b_direct;
 
+  logic [ACC_ENTRIES-1:0] acc_valid_d, acc_valid_q;
+  logic [   ID_MAX_W-1:0] acc_id_d  [ACC_ENTRIES];
+  logic [   ID_MAX_W-1:0] acc_id_q  [ACC_ENTRIES];
+  logic [            1:0] acc_resp_d[ACC_ENTRIES];
+  logic [            1:0] acc_resp_q[ACC_ENTRIES];
+  logic [ACC_ENTRIES-1:0] acc_match;
+  logic [            1:0] acc_held;
+  logic [   ID_MAX_W-1:0] serve_id;
+
+  assign serve_id = serve.is_local ? serve.local_answer.id : rs_info_i.id;
+
+  // At most one entry matches, so the OR is its response
+  always_comb begin
+    acc_held = RESP_OKAY;
+    for (int e = 0; e < ACC_ENTRIES; e++) begin
+      acc_match[e] = acc_valid_q[e] && acc_id_q[e] == serve_id;
+      if (acc_match[e]) begin
+        acc_held = acc_held | acc_resp_q[e];
+      end
+    end
+  end
+
   assign burst_end   = serve.is_local || rs_info_i.burst_last;
   assign b_push      = issue && !is_read && burst_end;
-  assign b_push_resp = worse(acc_q, beat_resp);
+  assign b_push_resp = worse(acc_held, beat_resp);
   assign npb_room    = npb_ready;
 
   always_comb begin
-    acc_d = acc_q;
+    logic placed;
+    acc_valid_d = acc_valid_q;
+    acc_id_d    = acc_id_q;
+    acc_resp_d  = acc_resp_q;
+    placed      = 1'b0;
     if (issue && !is_read) begin
-      acc_d = burst_end ? RESP_OKAY : b_push_resp;
+      for (int e = 0; e < ACC_ENTRIES; e++) begin
+        if (acc_match[e]) begin
+          acc_valid_d[e] = !burst_end;
+          acc_resp_d[e]  = b_push_resp;
+        end
+      end
+      if (!burst_end && acc_match == '0 && b_push_resp != RESP_OKAY) begin
+        for (int e = 0; e < ACC_ENTRIES; e++) begin
+          if (!placed && !acc_valid_q[e]) begin
+            acc_valid_d[e] = 1'b1;
+            acc_id_d[e]    = serve_id;
+            acc_resp_d[e]  = b_push_resp;
+            placed         = 1'b1;
+          end
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q <= RESP_OKAY;
+      acc_valid_q <= '0;
     end else begin
-      acc_q <= acc_d;
+      acc_valid_q <= acc_valid_d;
     end
   end
 
-  assign b_new = '{
-          from_np: 1'b1,
-          id: serve.is_local ? serve.local_answer.id : rs_info_i.id,
-          resp: b_push_resp
-      };
+  // Entry fields, qualified by acc_valid_q
+  always_ff @(posedge clk_i) begin
+    acc_id_q   <= acc_id_d;
+    acc_resp_q <= acc_resp_d;
+  end
+
+  assign b_new = '{from_np: 1'b1, id: serve_id, resp: b_push_resp};
 
   pyl_tl_req_fifo #(
       .data_t(b_entry_t),
@@ -452,7 +499,7 @@ module pyl_tl_req_resp
   end
 
   assign busy_o = cur_valid_q || pipe_valid_q || r_valid_q || b_valid_q || npb_valid
-                  || acc_q != RESP_OKAY || txn_done_o || slverr_o || decerr_o;
+                  || acc_valid_q != '0 || txn_done_o || slverr_o || decerr_o;
 
   // ===========================================================================
   // Assertions
@@ -461,6 +508,10 @@ module pyl_tl_req_resp
   `PYL_ASSERT_HANDSHAKE(a_b, b_valid_o, b_ready_i, b_o)
   `PYL_ASSERT(a_npb_bound, npb_count <= 2'd2)
   `PYL_ASSERT(a_npb_room, b_push |-> npb_ready)
+  `PYL_ASSERT(a_acc_one_per_id, $onehot0(acc_match))
+  `PYL_ASSERT(
+      a_acc_room,
+      (issue && !is_read && !burst_end && acc_match == '0 && b_push_resp != RESP_OKAY) |-> acc_valid_q != '1)
   `PYL_ASSERT(a_fast_first_beat, fast |-> !rs_answered_i)
   `PYL_ASSERT(a_fast_alone, fast_move |-> !pipe_valid_q)
   `PYL_ASSERT(
@@ -471,5 +522,8 @@ module pyl_tl_req_resp
   `PYL_COVER(c_fill, issue && fill_beat && !serve.is_local)
   `PYL_COVER(c_fast_r, fast_move)
   `PYL_COVER(c_direct_b, b_direct)
+  `PYL_COVER(c_acc_open,
+             issue && !is_read && !burst_end && acc_match == '0 && b_push_resp != RESP_OKAY)
+  `PYL_COVER(c_acc_two_ids, $countones(acc_valid_q) > 1)
 
 endmodule

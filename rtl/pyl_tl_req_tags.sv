@@ -267,6 +267,70 @@ module pyl_tl_req_tags
   end
 
   // ===========================================================================
+  // Order within each ID
+  // ===========================================================================
+  // Completions of one ID and direction can arrive out of issue order, for
+  // example when one of them was lost and is retired later. A tag whose first
+  // chunk comes while the tag issued before it in its ID and direction is not
+  // yet in the arrival queue is parked, and it enters the queue right after
+  // that tag. The previous tag is found a cycle after the allocation, long
+  // before any completion can arrive. Retirement waits while a parked tag
+  // enters, so the list head never waits for a tag behind it.
+  logic                link_valid_q;
+  tag_t                link_tag_q;
+  logic                link_write_q;
+  logic [ID_MAX_W-1:0] link_id_q;
+  logic [    TAGS-1:0] link_match;
+  logic [TAGS-1:0] newest_d, newest_q;
+  logic [TAGS-1:0] wait_d, wait_q;
+  logic [TAGS-1:0] parked_d, parked_q;
+  logic [TAGS-1:0] follower_valid_d, follower_valid_q;
+  tag_t            follower_d[TAGS];
+  tag_t            follower_q[TAGS];
+  logic [TAGS-1:0] wake_vec;
+  logic            wake_any;
+  tag_t            wake_tag;
+  logic            tag_push;
+  tag_t            push_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_valid_q <= 1'b0;
+    end else begin
+      link_valid_q <= alloc_valid_i;
+    end
+  end
+
+  // Link fields, qualified by link_valid_q
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) begin
+      link_tag_q   <= tag_next_o;
+      link_write_q <= alloc_info_i.is_write;
+      link_id_q    <= alloc_info_i.id;
+    end
+  end
+
+  // A tag entering the queue in the link cycle needs no follower
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      link_match[t] = link_valid_q && newest_q[t] && info_q[t].is_write == link_write_q
+                    && info_q[t].id == link_id_q && !(tag_push && push_tag == tag_t'(t));
+    end
+  end
+
+  assign wake_vec = parked_q & ~wait_q;
+  assign wake_any = |wake_vec;
+
+  always_comb begin
+    wake_tag = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      if (wake_vec[t]) begin
+        wake_tag = tag_t'(t);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Completion timer
   // ===========================================================================
   // A tick every CPL_TIMEOUT cycles ages every queued tag, and a tag expires
@@ -307,7 +371,7 @@ module pyl_tl_req_tags
   // because the session can be down for fewer cycles than there are tags.
   assign head_expired = !session_up_i || ended_q[head_q]
                       || (timer_on_q && age_q[head_q] == AGE_EXPIRED);
-  assign retire       = list_count_q != '0 && head_expired && !up_valid_i
+  assign retire       = list_count_q != '0 && head_expired && !up_valid_i && !wake_any
                       && !(ik_active_i && ik_tag_i == head_q);
 
   assign unlink = retire || (up_valid_i && up_last_i);
@@ -338,12 +402,18 @@ module pyl_tl_req_tags
   arrive_t                 arr_entry;
   logic    [ARR_CNT_W-1:0] arr_count;
   logic                    first_chunk;
+  logic                    first_push;
+  logic                    first_park;
+  logic                    wake_push;
   logic                    retire_push;
   logic                    local_ok;
 
   assign first_chunk = up_valid_i && !queued_q[up_tag_i];
+  assign first_push = first_chunk && !wait_q[up_tag_i];
+  assign first_park = first_chunk && wait_q[up_tag_i];
+  assign wake_push = wake_any && !first_push;
   assign retire_push = retire && !queued_q[head_q];
-  assign local_ok    = list_count_q == '0 && np_idle_i && !up_valid_i && !retire
+  assign local_ok    = list_count_q == '0 && parked_q == '0 && np_idle_i && !up_valid_i && !retire
                      && arr_count < ARR_CNT_W'(TAGS);
 
   assign local_wr_ready_o = local_ok;
@@ -352,10 +422,14 @@ module pyl_tl_req_tags
   always_comb begin
     arr_push  = 1'b0;
     arr_entry = '0;
-    if (first_chunk) begin
+    if (first_push) begin
       arr_push           = 1'b1;
       arr_entry.tag      = up_tag_i;
       arr_entry.is_write = info_q[up_tag_i].is_write;
+    end else if (wake_push) begin
+      arr_push           = 1'b1;
+      arr_entry.tag      = wake_tag;
+      arr_entry.is_write = info_q[wake_tag].is_write;
     end else if (retire_push) begin
       arr_push           = 1'b1;
       arr_entry.tag      = head_q;
@@ -372,11 +446,73 @@ module pyl_tl_req_tags
     end
   end
 
+  assign tag_push = first_push || wake_push || retire_push;
+  assign push_tag = arr_entry.tag;
+
+  always_comb begin
+    newest_d         = newest_q;
+    wait_d           = wait_q;
+    parked_d         = parked_q;
+    follower_valid_d = follower_valid_q;
+    follower_d       = follower_q;
+
+    if (alloc_valid_i) begin
+      newest_d[tag_next_o]         = 1'b0;
+      wait_d[tag_next_o]           = 1'b0;
+      parked_d[tag_next_o]         = 1'b0;
+      follower_valid_d[tag_next_o] = 1'b0;
+    end
+
+    // Previous tag of the same ID and direction
+    if (link_valid_q) begin
+      newest_d[link_tag_q] = 1'b1;
+      wait_d[link_tag_q]   = |link_match;
+      for (int t = 0; t < TAGS; t++) begin
+        if (link_match[t]) begin
+          newest_d[t]         = 1'b0;
+          follower_valid_d[t] = 1'b1;
+          follower_d[t]       = link_tag_q;
+        end
+      end
+    end
+
+    if (first_park) begin
+      parked_d[up_tag_i] = 1'b1;
+    end
+
+    // Entry queued, its follower may enter next
+    if (tag_push) begin
+      newest_d[push_tag] = 1'b0;
+      parked_d[push_tag] = 1'b0;
+      if (follower_valid_q[push_tag]) begin
+        wait_d[follower_q[push_tag]] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      newest_q         <= '0;
+      wait_q           <= '0;
+      parked_q         <= '0;
+      follower_valid_q <= '0;
+      for (int t = 0; t < TAGS; t++) begin
+        follower_q[t] <= '0;
+      end
+    end else begin
+      newest_q         <= newest_d;
+      wait_q           <= wait_d;
+      parked_q         <= parked_d;
+      follower_valid_q <= follower_valid_d;
+      follower_q       <= follower_d;
+    end
+  end
+
   // The response path takes a completion itself while the queue is empty.
   // Other entries always pass through the queue, so nothing waits on the
   // response path's decision but a completion, and the entry offered is
   // built from the update register alone.
-  assign new_valid_o = first_chunk;
+  assign new_valid_o = first_push;
   assign new_o = '{
           is_local: 1'b0,
           is_write: info_q[up_tag_i].is_write,
@@ -557,10 +693,20 @@ module pyl_tl_req_tags
   `PYL_ASSERT(a_list_bound, list_count_q <= (TAG_W + 1)'(TAGS))
   `PYL_ASSERT(a_room_bound, room_free_q <= ROOM_W'(CBUF_SLOTS))
   `PYL_ASSERT(a_release_order, rs_done_i |-> state_q[rs_done_tag_i] != TAG_FREE)
+  `PYL_ASSERT(a_push_in_turn, tag_push |-> !wait_q[push_tag])
+  `PYL_ASSERT(a_link_single, $onehot0(link_match))
+  `PYL_ASSERT(a_link_fresh, (link_match & follower_valid_q) == '0)
+  `PYL_ASSERT(
+      a_link_before_use,
+      link_valid_q |-> !(up_valid_i && up_tag_i == link_tag_q) && !(retire && head_q == link_tag_q))
+  `PYL_ASSERT(a_parked_held, (parked_q & free_vec) == '0)
+  `PYL_ASSERT(a_one_push, $onehot0({first_push, wake_push, retire_push}))
   `PYL_ASSERT_KNOWN(a_known_ctrl, {tag_avail_o, room_ok_o, arr_valid_o, busy_o})
   `PYL_COVER(c_timeout, retire && session_up_i)
   `PYL_COVER(c_ended_retire, retire && session_up_i && ended_q[head_q])
   `PYL_COVER(c_tags_exhausted, !tag_avail_o)
   `PYL_COVER(c_room_short, !room_ok_o && res_count_q != '0)
+  `PYL_COVER(c_parked, first_park)
+  `PYL_COVER(c_wake, wake_push)
 
 endmodule

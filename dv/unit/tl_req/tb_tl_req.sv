@@ -55,6 +55,8 @@ module tb_tl_req;
   int    cut_hold;
   int    cut_late_cpl;
   int    cut_take_down;
+  int    reorder;
+  int    lose_count;
   int    errors;
 
   initial begin
@@ -87,6 +89,8 @@ module tb_tl_req;
     if (!$value$plusargs("cut_hold=%d", cut_hold)) cut_hold = 0;
     if (!$value$plusargs("cut_late_cpl=%d", cut_late_cpl)) cut_late_cpl = 0;
     if (!$value$plusargs("cut_take_down=%d", cut_take_down)) cut_take_down = 0;
+    if (!$value$plusargs("reorder=%d", reorder)) reorder = 0;
+    if (!$value$plusargs("lose=%d", lose_count)) lose_count = 0;
     void'($urandom(seed));
     errors = 0;
   end
@@ -220,6 +224,8 @@ module tb_tl_req;
     int     stamp[16];
     bit     beat_sent[16];
     bit     withheld;
+    bit     lose;
+    int     force_resp;
     longint sent_at;
   } txn_s;
 
@@ -313,6 +319,8 @@ module tb_tl_req;
       t.sent = 0;
       t.answered = 0;
       t.withheld = 0;
+      t.lose = 0;
+      t.force_resp = -1;
       for (int n = 0; n < 16; n++) begin
         t.resp[n] = 0;
         t.stamp[n] = 0;
@@ -811,6 +819,7 @@ module tb_tl_req;
   typedef struct {
     int     txn;
     bit     is_write;
+    bit     lost;
     longint ready_at;
   } far_s;
 
@@ -823,6 +832,9 @@ module tb_tl_req;
   int    withheld_left;
   int    last_stamp;
   int    bogus_left;
+  int    lose_left;
+  int    lost_sent;
+  int    far_pick[$];
   bit    hold_cpl;
   msg_s  inject_q[$];
 
@@ -832,9 +844,24 @@ module tb_tl_req;
     f.is_write = is_write;
     txns[ti].sent_at = longint'(cycle);
     f.ready_at = cycle + 4 + $urandom % (cpl_delay_max + 1);
+    f.lost = 0;
     if (withheld_left > 0) begin
       withheld_left--;
       txns[ti].withheld = 1;
+      f.ready_at = cycle + 4 * timeout_cycles + 200;
+    end
+    // A lost completion blocks nothing behind it. It is sent once its tag
+    // has been retired, only so that the tag is released.
+    if (lose_left > 0) begin
+      if (chance(5)) begin
+        lose_left--;
+        txns[ti].lose = 1;
+      end
+    end
+    if (txns[ti].lose) begin
+      lost_sent++;
+      txns[ti].withheld = 1;
+      f.lost = 1;
       f.ready_at = cycle + 4 * timeout_cycles + 200;
     end
     far_q.push_back(f);
@@ -862,7 +889,7 @@ module tb_tl_req;
     end
     cpl_msg.delete();
     if (far_q[fi].is_write) begin
-      automatic int resp = pick_resp();
+      automatic int resp = (txns[ti].force_resp >= 0) ? txns[ti].force_resp : pick_resp();
       h = make_header(0, 4'h8, tag, bu.id, 0, 0, 1, 0, bu.relaxed, bu.qos);
       h[65:64] = 2'(resp);
       cpl_msg.push_back(h);
@@ -898,7 +925,7 @@ module tb_tl_req;
       );
       for (int j = 0; j < cnt; j++) begin
         automatic int n = first + j;
-        automatic int resp = pick_resp();
+        automatic int resp = (txns[ti].force_resp >= 0) ? txns[ti].force_resp : pick_resp();
         automatic longint ba = beat_addr(txns[ti].addr, bu.size, txns[ti].axlen, bu.burst, n);
         automatic longint base = ba & ~((longint'(1) << bu.size) - 1);
         h[64+2*j+:2] = 2'(resp);
@@ -979,9 +1006,12 @@ module tb_tl_req;
         cpl_abort  = 0;
       end else if (cpl_msg.size() == 0 && session_up && !hold_cpl && !(cpl_valid && !cpl_ready)) begin
         automatic int eligible[$];
+        // Writes share one AWID at the far port, and reads keep theirs, unless
+        // the test reorders completions
         foreach (far_q[i]) begin
           automatic bit oldest = 1;
           for (int j = 0; j < i; j++) begin
+            if (reorder != 0 || far_q[j].lost || far_q[i].lost) continue;
             if (far_q[j].is_write && far_q[i].is_write) oldest = 0;
             if (!far_q[j].is_write && !far_q[i].is_write
                 && bursts[txns[far_q[j].txn].burst].id == bursts[txns[far_q[i].txn].burst].id)
@@ -989,11 +1019,24 @@ module tb_tl_req;
           end
           if (oldest && far_q[i].ready_at <= longint'(cycle)) eligible.push_back(i);
         end
+        // A directed order names the transaction to complete next
+        if (far_pick.size() > 0) begin
+          eligible.delete();
+          foreach (far_q[i]) begin
+            if (far_q[i].txn == far_pick[0] && far_q[i].ready_at <= longint'(cycle))
+              eligible.push_back(i);
+          end
+        end
         if (bogus_left > 0 && chance(2)) begin
           bogus_left--;
           build_bogus();
         end else if (eligible.size() > 0 && chance(70)) begin
           build_completion(eligible[$urandom%eligible.size()]);
+          if (far_pick.size() > 0) begin
+            automatic bit open = 0;
+            foreach (far_q[i]) if (far_q[i].txn == far_pick[0]) open = 1;
+            if (!open) void'(far_pick.pop_front());
+          end
         end
       end
       if (cpl_msg.size() > 0 && cpl_pos < cpl_msg.size()) begin
@@ -1422,6 +1465,146 @@ module tb_tl_req;
   endtask
 
   // ===========================================================================
+  // Directed: split bursts with a lost transaction
+  // ===========================================================================
+  // A non-posted INCR burst of len + 1 beats of 2^size bytes, every strobe set
+  task automatic make_np(bit is_write, int id, longint addr, int len, int size);
+    make_simple(is_write, addr, size, 0, '1);
+    bursts[$].id  = id;
+    bursts[$].len = len;
+    for (int n = 1; n <= len && is_write; n++) begin
+      logic [511:0] d;
+      for (int i = 0; i < 16; i++) d[i*32+:32] = $urandom;
+      bursts[$].data.push_back(d);
+      bursts[$].strb.push_back('1);
+    end
+    txns.delete(txns.size() - 1);
+    split_burst(bursts.size() - 1);
+  endtask
+
+  function automatic int txn_of(int bi, int k);
+    return bursts[bi].first_txn + k;
+  endfunction
+
+  // Holds the far side until every listed transaction has been sent, then
+  // completes them in the listed order
+  task automatic complete_in_order(int order[$]);
+    int waited = 0;
+    bit all_sent = 0;
+    while (!all_sent && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+      all_sent = 1;
+      foreach (order[i]) if (!txns[order[i]].sent) all_sent = 0;
+    end
+    if (!all_sent) fail("transactions of the directed order were not sent");
+    far_pick = order;
+    hold_cpl = 0;
+  endtask
+
+  // Transaction 2 of a 64-beat write of ID 1 is lost. The far side completes
+  // transaction 3, a write of ID 2, transaction 1, a later write of ID 1 and
+  // transaction 0, in that order. A second split write of ID 5 has transaction
+  // 0 answered DECERR and transaction 1 lost. After both timeouts a write of ID
+  // 3 is made. Section 3.3 and 9 give the answers and section 5.2 their order.
+  task automatic split_write_lost();
+    int split_bi;
+    int other_bi;
+    int same_bi;
+    int worst_bi;
+    int late_bi;
+    int order[$];
+    longint limit;
+    hold_cpl = 1;
+    np_ready_pct = 100;
+    repeat (10) @(posedge clk);
+    make_np(1, 1, 64'h70000, 63, 2);
+    split_bi = bursts.size() - 1;
+    make_np(1, 2, 64'h71000, 0, 6);
+    other_bi = bursts.size() - 1;
+    make_np(1, 1, 64'h72000, 0, 6);
+    same_bi = bursts.size() - 1;
+    make_np(1, 5, 64'h73000, 63, 2);
+    worst_bi = bursts.size() - 1;
+    txns[txn_of(split_bi, 2)].lose = 1;
+    txns[txn_of(worst_bi, 1)].lose = 1;
+    for (int k = 0; k < 4; k++) begin
+      txns[txn_of(split_bi, k)].force_resp = 0;
+      txns[txn_of(worst_bi, k)].force_resp = (k == 0) ? 3 : 0;
+    end
+    txns[txn_of(other_bi, 0)].force_resp = 0;
+    txns[txn_of(same_bi, 0)].force_resp = 0;
+    order = '{
+        txn_of(split_bi, 3),
+        txn_of(other_bi, 0),
+        txn_of(split_bi, 1),
+        txn_of(same_bi, 0),
+        txn_of(split_bi, 0),
+        txn_of(worst_bi, 0),
+        txn_of(worst_bi, 2),
+        txn_of(worst_bi, 3)
+    };
+    complete_in_order(order);
+
+    limit = longint'(cycle) + 2 * timeout_cycles + 200;
+    while (timeouts_seen < 2 && longint'(cycle) < limit) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (!bursts[other_bi].done) fail("write of another ID not answered");
+    else if (bursts[other_bi].bresp != 0)
+      fail($sformatf("write of another ID answered %0d, expected OKAY", bursts[other_bi].bresp));
+    if (!bursts[split_bi].done) fail("split write with a lost transaction not answered");
+    else if (bursts[split_bi].bresp != 2)
+      fail($sformatf("split write answered %0d, expected SLVERR", bursts[split_bi].bresp));
+    if (!bursts[worst_bi].done) fail("second split write not answered");
+    else if (bursts[worst_bi].bresp != 3)
+      fail($sformatf("second split write answered %0d, expected DECERR", bursts[worst_bi].bresp));
+    if (timeouts_seen != 2) fail($sformatf("%0d timeouts, expected 2", timeouts_seen));
+
+    // Nothing of the lost transactions may reach a later burst
+    make_np(1, 3, 64'h74000, 0, 6);
+    late_bi = bursts.size() - 1;
+    txns[txn_of(late_bi, 0)].force_resp = 0;
+    wait_drained(20000);
+    if (!bursts[same_bi].done || bursts[same_bi].bresp != 0)
+      fail("later write of ID 1 not answered OKAY");
+    if (!bursts[late_bi].done || bursts[late_bi].bresp != 0)
+      fail("write made after the timeouts not answered OKAY");
+  endtask
+
+  // Transaction 1 of a 64-beat read of ID 4 is lost. The far side completes
+  // transaction 2, a read of ID 6, transaction 0, a later read of ID 4 and
+  // transaction 3, in that order. The R beats of ID 4 must keep burst order
+  // (section 5.2) with the lost beats answered SLVERR (section 9).
+  task automatic split_read_lost();
+    int split_bi;
+    int other_bi;
+    int same_bi;
+    int order[$];
+    hold_cpl = 1;
+    np_ready_pct = 100;
+    repeat (10) @(posedge clk);
+    make_np(0, 4, 64'h80000, 63, 4);
+    split_bi = bursts.size() - 1;
+    make_np(0, 6, 64'h81000, 7, 6);
+    other_bi = bursts.size() - 1;
+    make_np(0, 4, 64'h82000, 3, 4);
+    same_bi = bursts.size() - 1;
+    txns[txn_of(split_bi, 1)].lose = 1;
+    order = '{
+        txn_of(split_bi, 2),
+        txn_of(other_bi, 0),
+        txn_of(split_bi, 0),
+        txn_of(same_bi, 0),
+        txn_of(split_bi, 3)
+    };
+    complete_in_order(order);
+    wait_drained(20000);
+    if (!bursts[split_bi].done || bursts[split_bi].beats_out != 64)
+      fail("split read with a lost transaction not answered in full");
+    if (timeouts_seen != 1) fail($sformatf("%0d timeouts, expected 1", timeouts_seen));
+  endtask
+
+  // ===========================================================================
   // Directed: session end as a burst's last message is granted
   // ===========================================================================
   // A write of two messages has its last message granted in the cycle of the
@@ -1582,6 +1765,8 @@ module tb_tl_req;
     #1;
     cpl_timeout = (timeout_cycles > 0) ? TIMEOUT_W'(timeout_cycles) : DEF_CPL_TIMEOUT;
     withheld_left = withhold_count;
+    lose_left = lose_count;
+    lost_sent = 0;
     bogus_left = bogus_count;
     u_watchdog.set_limit(2000000);
     if (test_name == "session_down") session_up = 1'b0;
@@ -1617,6 +1802,10 @@ module tb_tl_req;
       split_read_cut();
     end else if (test_name == "end_at_last_grant") begin
       end_at_last_grant();
+    end else if (test_name == "split_write_lost") begin
+      split_write_lost();
+    end else if (test_name == "split_read_lost") begin
+      split_read_lost();
     end else if (cut_mode != 0) begin
       burst_cut();
     end else if (test_name == "unexpected_kinds") begin
@@ -1678,6 +1867,10 @@ module tb_tl_req;
     end
     if (withhold_count > 0 && timeouts_seen < withhold_count) begin
       fail($sformatf("%0d timeouts for %0d withheld completions", timeouts_seen, withhold_count));
+    end
+    // A session end answers lost completions before the timer does
+    if (drops_done == 0 && timeouts_seen < lost_sent) begin
+      fail($sformatf("%0d timeouts for %0d lost completions", timeouts_seen, lost_sent));
     end
     if (tags_used != 0) fail($sformatf("%0d tags still used at the end", tags_used));
     if (busy) fail("unit still busy at the end");
