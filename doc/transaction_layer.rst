@@ -285,7 +285,8 @@ requester answers a posted burst with ``BRESP`` ``OKAY`` once the last chunk of
 its last transaction is in the transmit P queue. Every other write burst is
 non-posted: each of its transactions carries a tag, and its ``BRESP`` is the
 worst response of its transactions, in the order ``DECERR``, ``SLVERR``,
-``OKAY``. The choice is made once per burst at its AW handshake and keeps the
+``OKAY``. It is returned once every transaction of the burst has
+completed or timed out. The choice is made once per burst at its AW handshake and keeps the
 write responses of one ID in order. The requester follows up to eight IDs
 with non-posted writes outstanding, and an AW that would need a ninth waits.
 Reads are non-posted.
@@ -555,8 +556,10 @@ The rules are enforced at four places, as listed below.
        that arrived at this end before the completion has its ``BRESP`` at
        this end's manager port, unless relaxed. R beats are returned in the
        order their completions arrive, which keeps each ID in order and
-       interleaves IDs only at completion boundaries. B responses are returned
-       in AW order per ID
+       interleaves IDs only at completion boundaries. A completion that
+       arrives before that of an earlier transaction of its ID and direction
+       is held until the earlier one has arrived or timed out. B responses are
+       returned in AW order per ID
 
 A separate ``AWID`` for non-posted writes would let a device write overtake a
 bufferable write of the same original ID that sits in a far write buffer,
@@ -910,8 +913,10 @@ Every error case and its answer are listed below.
      - Each answered ``SLVERR``. Read beats not yet returned carry ``SLVERR``
        and data 0, with ``RLAST`` on the burst's last beat
    * - Completion later than ``CPL_TIMEOUT``
-     - The transaction is answered ``SLVERR`` (``TIMEOUT`` counted). Its tag
-       stays retired until the late completion's last chunk arrives and is
+     - The transaction is answered ``SLVERR`` (``TIMEOUT`` counted). A
+       completion held behind it (section 5.2) is returned after that
+       ``SLVERR``, up to 2 x ``CPL_TIMEOUT`` + 16 cycles after its request.
+       Its tag stays retired until the late completion's last chunk arrives and is
        dropped, or the session ends. A tag whose last chunk arrived before the
        timeout, with an earlier chunk missing, stays retired until the session
        ends
