@@ -2370,6 +2370,379 @@ module tb_peer;
   endtask
 
   // ===========================================================================
+  // Retrain replay order
+  // ===========================================================================
+  localparam int unsigned DEF_REPLAY_TIMEOUT = 512;
+  localparam int unsigned REPLAY_SPAN        = 2 * WINDOW;
+
+  // Electrical-idle passes of the DUT transmitter after link-up, in peer cycles
+  logic [63:0] pass_starts[$];
+  logic [63:0] pass_ends[$];
+  logic        eidle_req_seen;
+
+  always @(negedge clk) begin
+    if (rst_n && u_peer.is_up() && phy_eidle_req && !eidle_req_seen)
+      pass_starts.push_back(u_peer.cycle);
+    if (rst_n && u_peer.is_up() && !phy_eidle_req && eidle_req_seen)
+      pass_ends.push_back(u_peer.cycle);
+    eidle_req_seen = !rst_n || phy_eidle_req;
+  end
+
+  // A retrain ends the flit in flight, waits for the PHY model's acknowledge
+  // and wake delays, then replays at most a window of flits
+  function automatic int unsigned retrain_limit();
+    return (WINDOW + 1) * flit_cycles() + u_peer.EIDLE_ACK_DELAY + u_peer.WAKE_DELAY;
+  endfunction
+
+  // ACK of the last good peer header that ended before a cycle
+  function automatic seq_t peer_ack_before(logic [63:0] at);
+    seq_t ack;
+    ack = '1;
+    foreach (u_peer.peer_log[i]) begin
+      if (u_peer.peer_log[i].end_cycle >= at) break;
+      if (u_peer.peer_log[i].start_cycle > u_peer.up_cycle &&
+          u_peer.peer_log[i].hdr.ftype != FLIT_INIT && !u_peer.peer_log[i].faulted)
+        ack = u_peer.peer_log[i].hdr.ack;
+    end
+    return ack;
+  endfunction
+
+  // Payload flits from the end of one pass to the start of the next. The
+  // oldest unacknowledged flit goes first, then every unacknowledged flit in
+  // order, then new flits. A flit retired within the ACK bound of section 14
+  // may still go, and the oldest may go again once its replay timer has run.
+  // Positions count from 128 flits before the first new flit after the pass,
+  // so that every sequence number of interest compares without the wrap.
+  function automatic string replay_order(logic [63:0] pass_end, logic [63:0] stop,
+                                         int unsigned timeout, output string note);
+    seq_t        newest;
+    seq_t        base;
+    seq_t        seq;
+    logic [63:0] start;
+    logic [63:0] last_start[int];
+    int unsigned settle;
+    int unsigned position;
+    int unsigned next;
+    int unsigned high;
+    int unsigned low;
+    int unsigned first;
+    int unsigned oldest;
+    int unsigned count;
+    int unsigned extra;
+    string       kind;
+    settle = ACK_SETTLE + flit_cycles();
+    newest = '1;
+    foreach (u_peer.dut_log[i])
+      if (u_peer.dut_log[i].start_cycle < pass_end && u_peer.dut_log[i].is_new &&
+          u_peer.dut_log[i].hdr.ftype == FLIT_PAYLOAD)
+        newest = u_peer.dut_log[i].hdr.seq;
+    base   = newest + 1'b1 - seq_t'(REPLAY_SPAN);
+    oldest = seq_dist(peer_ack_before(pass_end) + 1'b1, base);
+    count  = 0;
+    extra  = 0;
+    note   = $sformatf("pass ending at cycle %0d with flits %0d to %0d unacknowledged", pass_end,
+                       seq_t'(base + seq_t'(oldest)), newest);
+    if (oldest == REPLAY_SPAN)
+      note = $sformatf("pass ending at cycle %0d with no flit unacknowledged", pass_end);
+
+    foreach (u_peer.dut_log[i]) begin
+      if (u_peer.dut_log[i].hdr.ftype != FLIT_PAYLOAD) continue;
+      seq   = u_peer.dut_log[i].hdr.seq;
+      start = u_peer.dut_log[i].start_cycle;
+      if (start <= pass_end || start >= stop) begin
+        last_start[int'(seq)] = start;
+        if (start >= stop) break;
+        continue;
+      end
+      position = seq_dist(seq, base);
+      high     = seq_dist(peer_ack_before(start) + 1'b1, base);
+      low      = seq_dist(peer_ack_before(start - settle) + 1'b1, base);
+
+      // First payload flit after the pass
+      if (count == 0) begin
+        first = position;
+        if (position < low || position > high) begin
+          if (u_peer.dut_log[i].is_new) kind = "new";
+          else kind = "retransmitted";
+          return $sformatf("first payload flit after the %s is %s flit %0d at cycle %0d, %s %0d",
+                           note, kind, seq, start, "expected the oldest unacknowledged flit",
+                           seq_t'(base + seq_t'(high)));
+        end
+        next = position + 1;
+      end else if (next >= REPLAY_SPAN) begin
+        break;
+
+      // Next flit of the replay, or a later one once the flits between are retired
+      end else if (position >= next && position < REPLAY_SPAN) begin
+        if (position < low)
+          return $sformatf("flit %0d retransmitted at cycle %0d after the %s, more than %0d %s",
+                           seq, start, note, settle, "cycles after the ACK that retired it");
+        if (position > next && position > high)
+          return $sformatf("flit %0d at cycle %0d after the %s skips unacknowledged flit %0d",
+                           seq, start, note, seq_t'(base + seq_t'(next)));
+        next = position + 1;
+
+      // New flit with the replay unfinished
+      end else if (position >= REPLAY_SPAN) begin
+        if (high < REPLAY_SPAN)
+          return $sformatf("new flit %0d at cycle %0d after the %s, before the %s %0d to %0d",
+                           seq, start, note, "retransmission of unacknowledged flits",
+                           seq_t'(base + seq_t'(high > next ? high : next)), newest);
+        next = REPLAY_SPAN;
+
+      // The oldest flit again on its replay timeout
+      end else if (timeout != 0 && position >= low && position <= high &&
+                   last_start.exists(int'(seq)) &&
+                   start - last_start[int'(seq)] + replay_early() >= timeout) begin
+        extra++;
+      end else begin
+        return $sformatf("flit %0d at cycle %0d after the %s comes out of order, %s %0d", seq,
+                         start, note, "the replay had reached flit", seq_t'(base + seq_t'(next)));
+      end
+      last_start[int'(seq)] = start;
+      count++;
+    end
+    if (count == 0 && oldest < REPLAY_SPAN)
+      return $sformatf("no payload flit after the %s", note);
+    if (count != 0)
+      note = $sformatf("%s, replay from flit %0d, %0d payload flits checked, %0d on the %s", note,
+                       seq_t'(base + seq_t'(first)), count, extra, "replay timeout");
+    return "";
+  endfunction
+
+  // Every pass of the run, each up to the start of the next
+  task automatic check_passes(int unsigned expected, int unsigned timeout);
+    string       error;
+    string       note;
+    logic [63:0] stop;
+    if (pass_ends.size() != expected || pass_starts.size() != expected)
+      fail($sformatf("%0d electrical-idle passes after link-up, expected %0d", pass_ends.size(),
+                     expected));
+    foreach (pass_ends[k]) begin
+      stop  = (k + 1 < pass_starts.size()) ? pass_starts[k+1] : '1;
+      error = replay_order(pass_ends[k], stop, timeout, note);
+      if (error != "") fail(error);
+      $display("%s: %s", test_name, note);
+    end
+  endtask
+
+  // Keeps the DUT transmitter backlogged with messages of whole flits
+  task automatic feed_dut();
+    feed_stop = 1'b0;
+    fork
+      while (!feed_stop) begin
+        if (src_queue.size() < 48) send_to_dut(SLOTS);
+        @(posedge clk);
+      end
+    join_none
+  endtask
+
+  // The DUT retrains on a fifth failed send of one of four lost flits. The
+  // peer NAKs the four in consecutive headers, so NAKs of the others reach
+  // the DUT while it retrains.
+  task automatic test_retrain_order();
+    int unsigned offsets[4] = '{0, 12, 31, 47};
+    seq_t        lost;
+    seq_t        order[$];
+    int unsigned messages;
+    cfg_replay_timeout = 0;
+    bring_up();
+    feed_dut();
+    `WAIT_UNTIL(u_peer.dut_new_total >= 8, retrain_limit(), "DUT traffic")
+
+    // Episode 0 NAKs the oldest first, episode 1 last
+    for (int unsigned episode = 0; episode < 2; episode++) begin
+      u_peer.nak_hold = 1'b1;
+      lost = u_peer.dut_wire_next + 4;
+      order.delete();
+      foreach (offsets[k]) begin
+        u_peer.discard_rx(lost + seq_t'(offsets[k]), MAX_REPLAYS + 1);
+        if (episode == 0) order.push_back(lost + seq_t'(offsets[k]));
+        else order.push_front(lost + seq_t'(offsets[k]));
+      end
+      `WAIT_UNTIL(u_peer.dut_sent.exists(int'(lost + seq_t'(offsets[3]))), retrain_limit(),
+                  $sformatf("DUT flit %0d", lost + seq_t'(offsets[3])))
+      messages = u_peer.dut_retrain_msgs;
+
+      // Five rounds of NAKs, each once the four retransmissions have gone
+      for (int unsigned round = 1; round <= MAX_REPLAYS + 1; round++) begin
+        foreach (order[k]) u_peer.send_nak(order[k]);
+        if (round > MAX_REPLAYS) break;
+
+        // The newest waits behind up to a window of older flits, section 7.4
+        `WAIT_UNTIL(dut_sent_count(order[0]) > round && dut_sent_count(order[1]) > round &&
+                    dut_sent_count(order[2]) > round && dut_sent_count(order[3]) > round,
+                    (WINDOW + 6) * flit_cycles(), $sformatf("NAK round %0d", round))
+      end
+      `WAIT_UNTIL(u_peer.dut_retrain_msgs > messages, retrain_limit(), "a DUT RETRAIN message")
+      `WAIT_UNTIL(pass_ends.size() > episode, retrain_limit(), "the end of the pass")
+      wait_cycles(retrain_limit());
+      u_peer.nak_hold = 1'b0;
+      `WAIT_UNTIL(seq_dist(u_peer.rx_ack, lost + seq_t'(offsets[3])) < SEQ_MOD / 2, DRAIN_LIMIT,
+                  "the lost flits to be delivered")
+    end
+    feed_stop = 1'b1;
+    drain();
+    check_passes(2, DEF_REPLAY_TIMEOUT);
+    expect_counter(CNT_RETRAIN, 2, 2, "RETRAIN");
+    finish_test();
+  endtask
+
+  // The peer sends RETRAIN with a few DUT flits unacknowledged and more
+  // messages waiting, so the DUT retrains its own transmitter
+  task automatic test_peer_retrain_order();
+    int unsigned outstanding[3] = '{1, 9, 24};
+    seq_t        base;
+    int unsigned messages;
+    cfg_replay_timeout = 0;
+    bring_up();
+    foreach (outstanding[k]) begin
+      base = u_peer.dut_wire_next;
+      messages = u_peer.dut_retrain_msgs;
+      u_peer.ack_hold = 1'b1;
+      feed_dut();
+      `WAIT_UNTIL(u_peer.dut_wire_next == seq_t'(base + seq_t'(outstanding[k])), retrain_limit(),
+                  $sformatf("%0d DUT flits", outstanding[k]))
+      u_peer.send_pmsg(PMSG_RETRAIN);
+      `WAIT_UNTIL(pass_ends.size() > k, retrain_limit(), "a pass after the peer RETRAIN")
+
+      // ACKs held until the replay of the window is over
+      wait_cycles(retrain_limit());
+      u_peer.ack_hold = 1'b0;
+      feed_stop = 1'b1;
+      drain();
+      if (u_peer.dut_retrain_msgs != messages) fail("DUT sent RETRAIN on the peer RETRAIN");
+    end
+    check_passes(3, DEF_REPLAY_TIMEOUT);
+    expect_counter(CNT_RETRAIN, 3, 3, "RETRAIN");
+    finish_test();
+  endtask
+
+  // One flit lost twelve times. Its failed sends retrain the DUT with the
+  // window full, and with the replay timeout then cut to 24 cycles its
+  // timeouts retrain the DUT again halfway through the retrain replay.
+  task automatic test_nested_retrain_order();
+    localparam int unsigned FIRST_TIMEOUT = 96;
+    localparam int unsigned TIMEOUT       = 24;
+    localparam int unsigned LOSSES        = 12;
+    seq_t lost;
+    cfg_replay_timeout = FIRST_TIMEOUT;
+    bring_up();
+    feed_dut();
+    `WAIT_UNTIL(u_peer.dut_new_total >= 8, retrain_limit(), "DUT traffic")
+    lost = u_peer.dut_wire_next + 8;
+    u_peer.discard_rx(lost, LOSSES);
+
+    // Five failed sends, the replays on the replay timeout or a peer NAK
+    `WAIT_UNTIL(u_peer.dut_retrain_msgs > 0, (MAX_REPLAYS + 1) * FIRST_TIMEOUT + retrain_limit(),
+                "the first DUT RETRAIN message")
+    u_peer.nak_hold = 1'b1;
+    apb_write(REG_REPLAY_TIMEOUT, TIMEOUT);
+    if (pass_ends.size() != 0) fail("the first pass ended before the replay timeout was written");
+    `WAIT_UNTIL(u_peer.dut_retrain_msgs > 1, 2 * retrain_limit(), "the second DUT RETRAIN message")
+    `WAIT_UNTIL(pass_ends.size() > 1, retrain_limit(), "the end of the second pass")
+    wait_cycles(retrain_limit());
+    u_peer.nak_hold = 1'b0;
+    feed_stop = 1'b1;
+    drain();
+    if (dut_sent_count(lost) <= LOSSES)
+      fail($sformatf("flit %0d sent %0d times with %0d losses", lost, dut_sent_count(lost),
+                     LOSSES));
+    check_passes(2, TIMEOUT);
+    expect_counter(CNT_RETRAIN, 2, 2, "RETRAIN");
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // NAK timeout
+  // ===========================================================================
+
+  // Every DUT NAK of a flit comes at least the NAK timeout after the header
+  // that carried its last NAK. A flit that the ACK has passed starts afresh.
+  function automatic string nak_spacing(logic [63:0] from_cycle, int unsigned timeout,
+                                        inout int unsigned repeats, inout int unsigned closest);
+    logic [63:0] last_nak[SEQ_MOD];
+    bit          naked[SEQ_MOD];
+    bit          started;
+    seq_t        ack;
+    seq_t        missing;
+    hdr_t        hdr;
+    logic [63:0] start;
+    int unsigned gap;
+    started = 1'b0;
+    foreach (naked[s]) naked[s] = 1'b0;
+    foreach (u_peer.dut_log[i]) begin
+      hdr   = u_peer.dut_log[i].hdr;
+      start = u_peer.dut_log[i].start_cycle;
+      if (start <= from_cycle || hdr.ftype == FLIT_INIT) continue;
+      if (started && seq_dist(hdr.ack, ack) <= WINDOW)
+        for (int unsigned d = 1; d <= seq_dist(hdr.ack, ack); d++)
+          naked[int'(ack + seq_t'(d))] = 1'b0;
+      started = 1'b1;
+      ack     = hdr.ack;
+      if (hdr.nak == 0) continue;
+      missing = hdr.ack + seq_t'(hdr.nak);
+      if (naked[int'(missing)]) begin
+        gap = start - last_nak[int'(missing)];
+        repeats++;
+        if (gap < closest) closest = gap;
+        if (gap + timer_early() < timeout)
+          return $sformatf("flit %0d NAKed at cycle %0d, %0d cycles after its last NAK at %0d, %s",
+                           missing, start, gap, last_nak[int'(missing)],
+                           $sformatf("with NAK timeout %0d", timeout));
+      end
+      naked[int'(missing)]    = 1'b1;
+      last_nak[int'(missing)] = start;
+    end
+    return "";
+  endfunction
+
+  // Peer flits lost, with the number of sends lost for each offset
+  task automatic nak_episode(int unsigned timeout, int unsigned offsets[$], int unsigned losses[$],
+                             inout int unsigned repeats, inout int unsigned closest);
+    seq_t        first;
+    logic [63:0] mark;
+    string       error;
+    apb_write(REG_NAK_TIMEOUT, timeout);
+    first = u_peer.tx_next + 4;
+    foreach (offsets[k])
+      for (int unsigned n = 0; n < losses[k]; n++) u_peer.drop_payload(first + seq_t'(offsets[k]));
+    mark = u_peer.cycle;
+    for (int i = 0; i < 80; i++) send_to_peer(SLOTS);
+    drain();
+    if (u_peer.tx_faults.size() != 0) fail("a planned loss was never applied");
+    error = nak_spacing(mark, timeout, repeats, closest);
+    if (error != "") fail(error);
+  endtask
+
+  // One-way traffic into the DUT. A lost flit and its first retransmission,
+  // with newer flits lost as its NAK timer expires, over a sweep of the NAK
+  // timeout, then bursts of losses a flit or two apart.
+  task automatic test_nak_timeout_sweep();
+    localparam int unsigned SWEEP_FIRST = 176;
+    localparam int unsigned SWEEP_LAST  = 200;
+    int unsigned repeats;
+    int unsigned closest;
+    int unsigned sweep_repeats;
+    u_peer.replay_timeout = 6000;
+    bring_up();
+    repeats = 0;
+    closest = '1;
+    for (int unsigned timeout = SWEEP_FIRST; timeout <= SWEEP_LAST; timeout++)
+      nak_episode(timeout, '{0, 44, 45, 46}, '{2, 1, 1, 1}, repeats, closest);
+    sweep_repeats = repeats;
+    if (sweep_repeats < SWEEP_LAST - SWEEP_FIRST + 1)
+      fail($sformatf("%0d repeated NAKs in %0d episodes, each lost its first flit twice",
+                     sweep_repeats, SWEEP_LAST - SWEEP_FIRST + 1));
+    for (int unsigned timeout = 32; timeout <= 96; timeout += 16) begin
+      nak_episode(timeout, '{0, 2, 4, 6, 8}, '{2, 2, 2, 1, 1}, repeats, closest);
+      nak_episode(timeout, '{0, 1, 2, 5, 6}, '{2, 2, 1, 2, 1}, repeats, closest);
+    end
+    finish_test($sformatf("%0d repeated NAKs, %0d in the sweep, the closest %0d cycles apart",
+                          repeats, sweep_repeats, closest));
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   bit setup_done;
@@ -2407,6 +2780,7 @@ module tb_peer;
     cfg_replay_timeout = '0;
     cfg_credit_timeout = '0;
     cfg_width_timeout  = '0;
+    eidle_req_seen     = 1'b1;
     s_axis_tvalid      = 1'b0;
     m_axis_tready      = 1'b0;
 
@@ -2480,6 +2854,17 @@ module tb_peer;
       "nak_offset64_rx": begin claimed = 1'b1; test_nak_offset64_rx(); end
       "nak_offset64_tx": begin claimed = 1'b1; test_nak_offset64_tx(); end
       default:           ;
+    endcase
+  end
+
+  initial begin
+    wait (setup_done);
+    case (test_kind)
+      "retrain_order":        begin claimed = 1'b1; test_retrain_order(); end
+      "peer_retrain_order":   begin claimed = 1'b1; test_peer_retrain_order(); end
+      "nested_retrain_order": begin claimed = 1'b1; test_nested_retrain_order(); end
+      "nak_timeout_sweep":    begin claimed = 1'b1; test_nak_timeout_sweep(); end
+      default:                ;
     endcase
   end
 
