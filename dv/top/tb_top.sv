@@ -67,12 +67,13 @@ module tb_top;
   localparam int unsigned IRQ_MALFORMED = 3;
 
   // Each test line names a kind by its prefix
-  localparam int unsigned KIND_COUNT = 22;
+  localparam int unsigned KIND_COUNT = 26;
   localparam string KINDS[KIND_COUNT] = '{
     "traffic", "fec_correct", "backpressure", "malformed", "latency", "latency_load", "reset",
     "apb_regs", "no_init", "noisy", "idle_power", "width_change", "width_cross", "retrain",
     "standby_stall", "idle_parked", "wake", "fec_exact", "standby_poll", "standby_replay",
-    "replay_error", "standby_wake_race"
+    "replay_error", "standby_wake_race", "init_both_reset", "init_peer_reset", "width_tag_widen",
+    "width_tag_narrow"
   };
 
   // ===========================================================================
@@ -516,7 +517,10 @@ module tb_top;
   int unsigned     param_reset;
   string           param_stuck;
 
+  longint unsigned fail_count;
+
   function automatic void fail(string reason);
+    fail_count++;
     if (failure == "") failure = reason;
     $display("ERROR %0t cycle %0d: %s", $time, cycle, reason);
   endfunction
@@ -963,6 +967,7 @@ module tb_top;
   // Tests
   // ===========================================================================
   `include "tb_top_tests.svh"
+  `include "tb_top_negotiation.svh"
 
   // ===========================================================================
   // Sequencer
@@ -972,6 +977,7 @@ module tb_top;
 
   initial begin
     failure    = "";
+    fail_count = 0;
     setup_done = 1'b0;
     test_done  = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
@@ -1013,7 +1019,10 @@ module tb_top;
     else begin
       setup_done = 1'b1;
       wait (test_done);
-      if (kind != "reset" && kind != "apb_regs") check_link_up_steady();
+      if (kind != "reset" && kind != "apb_regs" && kind != "init_both_reset" &&
+          kind != "init_peer_reset") begin
+        check_link_up_steady();
+      end
     end
 
     if (failure == "" && errors != 0) failure = first_error;
@@ -1072,6 +1081,20 @@ module tb_top;
       "replay_error":      test_replay_error();
       "standby_wake_race": test_standby_wake_race();
       default:             mine = 1'b0;
+    endcase
+    if (mine) test_done = 1'b1;
+  end
+
+  initial begin
+    bit mine;
+    wait (setup_done);
+    mine = 1'b1;
+    case (kind)
+      "init_both_reset":  test_init_both_reset();
+      "init_peer_reset":  test_init_peer_reset();
+      "width_tag_widen":  test_width_tag_widen();
+      "width_tag_narrow": test_width_tag_narrow();
+      default:            mine = 1'b0;
     endcase
     if (mine) test_done = 1'b1;
   end
