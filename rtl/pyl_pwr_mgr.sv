@@ -114,6 +114,7 @@ module pyl_pwr_mgr
   logic                     seen_d;
   logic                     init_req_q;
   logic                     init_req_d;
+  logic                     init_wait_q;
   logic                     eidle_req_q;
   logic                     eidle_req_d;
   logic                     wake_q;
@@ -214,7 +215,7 @@ module pyl_pwr_mgr
   assign idle_cond = state_q == LINK_UP && cfg_i.standby_en && packer_empty_i && !axis_tvalid_i
                   && replay_empty_i && rxbuf_empty_i && unpacker_empty_i && lctrl_idle_i
                   && !rx_activity_i && !width_busy && owner_q == SRC_NONE && !credit_pending_q
-                  && !own_retrain_q && !peer_retrain_q && !init_req_q && !cfg_i.wake;
+                  && !own_retrain_q && !peer_retrain_q && !init_wait_q && !cfg_i.wake;
 
   // ===========================================================================
   // Link timers
@@ -323,7 +324,7 @@ module pyl_pwr_mgr
     phase_d          = phase_q;
     entry_d          = entry_q;
     seen_d           = seen_q;
-    init_req_d       = init_req_q;
+    init_req_d       = 1'b0;
     eidle_req_d      = eidle_req_q;
     wake_d           = wake_q;
     own_retrain_d    = own_retrain_q;
@@ -336,9 +337,8 @@ module pyl_pwr_mgr
     retrain_event_d  = 1'b0;
     credit_req_d     = 1'b0;
 
-    // Init flits
-    if (sent_valid_i && sent_hdr_i.ftype == FLIT_INIT) init_req_d = 1'b0;
-    if (init_expire) init_req_d = 1'b1;
+    // Init flits, a request pulse per cause, each kept by the retry controller until one starts
+    if (init_expire && !link_up) init_req_d = 1'b1;
 
     // Retrain requests, the controller's request is still up in the replay pulse cycle
     if (link_up && state_q != LINK_RETRAIN) begin
@@ -638,6 +638,18 @@ module pyl_pwr_mgr
     end
   end
 
+  // An init request waiting for its flit blocks the idle condition. The retry controller starts
+  // a waiting init flit at a quiet transmitter with no hold or restart, and drops one of the
+  // link down at a link-up that brings no request.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_wait_q <= 1'b1;
+    end else begin
+      init_wait_q <= init_req_d || (init_wait_q && !link_up_event_d
+                                    && !(tx_quiet && !tx_hold_q && !restart_q));
+    end
+  end
+
   // ===========================================================================
   // Outputs
   // ===========================================================================
@@ -696,6 +708,8 @@ module pyl_pwr_mgr
   `PYL_ASSERT(a_wake_cancels_entry,
               state_q == LINK_UP && (entry_q || idle_expire) && wake_event |=> !entry_q && state_q != LINK_STANDBY)
   `PYL_ASSERT(a_replay_after_eidle, retrain_replay_q |-> $past(state_q) == LINK_RETRAIN)
+  `PYL_ASSERT(a_init_wait, init_req_o |-> init_wait_q)
+  `PYL_ASSERT(a_init_answer_up, init_req_o && link_up_o |-> $past(rx_init && rx_seen && !rx_up))
   `PYL_COVER(c_standby, state_q == LINK_STANDBY)
   `PYL_COVER(c_wake, state_q == LINK_WAKE)
   `PYL_COVER(c_wake_bit, state_q == LINK_STANDBY && cfg_i.wake)

@@ -137,8 +137,9 @@ module pyl_retry
   logic         start;
   kind_e        start_kind;
   logic         oldest_taken;
-  logic         init_sent_q;
-  logic         init_sent_d;
+  logic         init_pend_q;
+  logic         init_pend_d;
+  logic         init_pend_up_q;
 
   // Beat stream
   logic         active_q;
@@ -242,7 +243,9 @@ module pyl_retry
   assign retx_due        = link_up_i && (timeout_q || pick_live);
   assign new_ready       = link_up_i && flit_valid_i && !window_full && !credit_empty;
   assign ctrl_ready      = link_up_i && ctrl_req_i;
-  assign init_ready      = init_req_i && !init_sent_q;
+  // Each request pulse waits for an init flit started in or after its cycle. A request of the
+  // link down is void once the link is up, unless a request comes with it.
+  assign init_ready      = init_req_i || (init_pend_q && (init_pend_up_q || !link_up_i));
 
   // Priority: init, retransmission, new payload, control
   assign start_init      = boundary && init_ready;
@@ -266,8 +269,8 @@ module pyl_retry
     end
   end
 
-  // One init flit per request level
-  assign init_sent_d = start_init || (init_sent_q && init_req_i);
+  // One init flit serves every request up to its start
+  assign init_pend_d = init_ready && !start_init;
 
   // ===========================================================================
   // Beat generation
@@ -469,7 +472,8 @@ module pyl_retry
       replay_cnt_q    <= '0;
       timeout_q       <= 1'b0;
       retrain_req_q   <= 1'b0;
-      init_sent_q     <= 1'b0;
+      init_pend_q     <= 1'b0;
+      init_pend_up_q  <= 1'b0;
       active_q        <= 1'b0;
       kind_q          <= KIND_CTRL;
       beat_idx_q      <= '0;
@@ -495,7 +499,8 @@ module pyl_retry
       replay_cnt_q    <= replay_cnt_d;
       timeout_q       <= timeout_d;
       retrain_req_q   <= retrain_req_d;
-      init_sent_q     <= init_sent_d;
+      init_pend_q     <= init_pend_d;
+      if (init_req_i) init_pend_up_q <= link_up_i;
       active_q        <= active_d;
       kind_q          <= kind_d;
       beat_idx_q      <= beat_idx_d;
@@ -543,7 +548,7 @@ module pyl_retry
 
   // Clocked while a beat, a request, a timer or an event is in flight
   assign busy_o = out_valid_q || active_q || timeout_q || (|request) || pick_valid
-               || init_sent_q || replay_q || ack_bad_q || credit_update_q || timer_restart_q
+               || init_pend_q || replay_q || ack_bad_q || credit_update_q || timer_restart_q
                || credit_stall_q;
 
   // ===========================================================================
@@ -576,6 +581,10 @@ module pyl_retry
   `PYL_ASSERT(a_replay_bound,
               start_retx && !retx_sweep |-> replay_cnt_q[retx_entry] < replay_cnt_t'(MAX_REPLAYS))
   `PYL_ASSERT(a_retrain_held, retrain_req_o && !retrain_replay_i && !restart_i |=> retrain_req_o)
+
+  // Init requests: each is served by an init flit started in or after its cycle, one for all
+  `PYL_ASSERT(a_init_kept, init_ready && !start_init |=> init_pend_q)
+  `PYL_ASSERT(a_init_once, start_init |=> !init_pend_q)
 
   `PYL_COVER(c_window_full, window_full && flit_valid_i)
   `PYL_COVER(c_seq_wrap, start_new && (next_q == '1))

@@ -13,6 +13,8 @@ module tb_pwr_mgr;
   localparam int unsigned REPORT_DELAY = 20;
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned ROUND_TRIP = 2 * (CHANNEL_DELAY + 16 + DECODE_DELAY + 4);
+  // Start of an owed init flit: the request register, then at most an x2 flit on the lanes
+  localparam int unsigned INIT_SLACK = 24;
 
   localparam timer_t INIT_PERIOD = 16'd128;
   localparam timer_t WIDTH_TIMEOUT = 16'd200;
@@ -26,6 +28,12 @@ module tb_pwr_mgr;
     width_e      width;
     bit          drop;
   } wire_flit_t;
+
+  // Sent report of a flit, held in the encoder until its beat 0 is accepted
+  typedef struct {
+    int unsigned due;
+    hdr_t        hdr;
+  } report_t;
 
   // ===========================================================================
   // Nets of the two ends
@@ -228,6 +236,9 @@ module tb_pwr_mgr;
   logic        random_units;
   timer_t      quiet_time   [ENDS];
   logic        manual_take;
+  int unsigned sent_lag     [ENDS];
+  int unsigned report_mode  [ENDS];
+  int unsigned report_k     [ENDS];
 
   // Observations
   int unsigned n_link_up    [ENDS];
@@ -250,6 +261,14 @@ module tb_pwr_mgr;
   int unsigned payload_at   [ENDS];
   logic        in_standby   [ENDS];
   int unsigned both_up_at;
+  int unsigned n_init_sent  [ENDS];
+  int unsigned init_gap     [ENDS];
+  int unsigned init_run     [ENDS];
+  int unsigned last_init_at [ENDS];
+  int unsigned answer_wait  [ENDS];
+  int unsigned n_meet_timer;
+  int unsigned n_meet_answer;
+  int unsigned n_answer_between;
 
   task automatic fail(string reason);
     $display("FAIL %s: %s (cycle %0d)", test_name, reason, cycle);
@@ -304,6 +323,17 @@ module tb_pwr_mgr;
   logic              pmsg_rx_next[ENDS];
   logic        [3:0] pmsg_rx_code[ENDS];
   logic        [3:0] inject_code [ENDS];
+  logic              init_pend   [ENDS];
+  logic              init_pend_up[ENDS];
+  report_t           report_q    [ENDS] [$];
+
+  // State and init timer of each manager, read by the init checks and the report model
+  logic        init_expire_mon[ENDS];
+  link_state_e state_mon      [ENDS];
+  assign init_expire_mon[0] = g_end[0].u_mgr.init_expire;
+  assign init_expire_mon[1] = g_end[1].u_mgr.init_expire;
+  assign state_mon[0]       = g_end[0].u_mgr.state_q;
+  assign state_mon[1]       = g_end[1].u_mgr.state_q;
 
   task automatic model_reset(int e);
     tx_left[e]      = 0;
@@ -315,6 +345,12 @@ module tb_pwr_mgr;
     pmsg_rx_next[e] = 1'b0;
     inject_code[e]  = PMSG_NONE;
     in_standby[e]   = 1'b0;
+    init_pend[e]    = 1'b0;
+    init_pend_up[e] = 1'b0;
+    answer_wait[e]  = 0;
+    init_gap[e]     = 0;
+    init_run[e]     = 0;
+    report_q[e].delete();
     for (int l = 0; l < LANES; l++) ready_count[e][l] = 0;
     tx_width_cur[e]  <= WIDTH_X2;
     rx_width_cur[e]  <= WIDTH_X2;
@@ -330,11 +366,15 @@ module tb_pwr_mgr;
     if (!manual_take) flit_taken[e] <= 1'b0;
   endtask
 
-  // Transmit: one flit at a time, init flits first, then payload, then control
+  // Transmit: one flit at a time, init flits first, then payload, then control. As in the
+  // retry controller, each init request pulse waits for an init flit, one flit for all the
+  // requests before its start, and a request of the link down is void once the link is up.
   task automatic transmit(int e);
     hdr_t       hdr;
     wire_flit_t flit;
     logic       start;
+    logic       init_ready;
+    report_t    report;
     if (tx_left[e] > 0) tx_left[e]--;
     if (!pmsg_valid[e]) pmsg_taken[e] = 1'b0;
     sent_valid[e] <= 1'b0;
@@ -342,9 +382,13 @@ module tb_pwr_mgr;
     if (!manual_take) flit_taken[e] <= 1'b0;
     start = tx_left[e] == 0 && !tx_hold[e] && covers(lane_en[e] & lane_ready[e], tx_width_set[e]);
     hdr   = '0;
-    if (start && init_req[e]) begin
+    init_ready = init_req[e] || (init_pend[e] && (init_pend_up[e] || !link_up[e]));
+    if (init_req[e]) init_pend_up[e] = link_up[e];
+    init_pend[e] = init_ready;
+    if (start && init_ready) begin
       hdr.ftype = FLIT_INIT;
       hdr.pmsg  = init_pmsg[e];
+      init_pend[e] = 1'b0;
     end else if (start && link_up[e] && (traffic[e] || report_wait[e] == 1
                                          || (pmsg_valid[e] && !pmsg_taken[e]))) begin
       hdr.ftype = traffic[e] ? FLIT_PAYLOAD : FLIT_CONTROL;
@@ -361,6 +405,14 @@ module tb_pwr_mgr;
     if (eidle_ack[e] || eidle_req[e])
       fail($sformatf("end %0d starts a flit in electrical idle", e));
     if (hdr.ftype == FLIT_INIT) begin
+      // One init flit per init period, counted from the second of a run without hold or restart
+      if (init_run[e] >= 2 && cycle - last_init_at[e] + INIT_SLACK < INIT_PERIOD)
+        fail($sformatf("end %0d init flits %0d cycles apart", e, cycle - last_init_at[e]));
+      n_init_sent[e]++;
+      init_run[e]++;
+      last_init_at[e] = cycle;
+      init_gap[e]     = 0;
+      if (hdr.pmsg[INIT_UP_BIT]) answer_wait[e] = 0;
       if (hdr.pmsg[INIT_UP_BIT] != link_up[e]) fail($sformatf("end %0d init up bit", e));
       if (status[e].link_state == LINK_QUIET && hdr.pmsg[INIT_SEEN_BIT])
         fail($sformatf("end %0d sets seen in QUIET", e));
@@ -387,8 +439,9 @@ module tb_pwr_mgr;
 
     tx_left[e] = flit_cycles(tx_width_set[e]);
     tx_width_cur[e] <= tx_width_set[e];
-    sent_valid[e]   <= 1'b1;
-    sent_hdr[e]     <= hdr;
+    report.due = cycle + sent_lag[e];
+    report.hdr = hdr;
+    report_q[e].push_back(report);
     if (!manual_take) flit_taken[e] <= hdr.ftype == FLIT_PAYLOAD;
     report_wait[e] = 0;
     n_flits[e]++;
@@ -412,6 +465,31 @@ module tb_pwr_mgr;
       drop_ack[e]--;
     end
     channel[1-e].push_back(flit);
+  endtask
+
+  // An init flit with seen set and up clear, which its receiver answers unless in QUIET
+  function automatic logic answer_due(int e);
+    answer_due = state_mon[e] != LINK_QUIET && channel[e].size() > 0
+        && channel[e][0].start + channel[e][0].cycles + DECODE_DELAY == cycle
+        && !channel[e][0].drop && channel[e][0].hdr.ftype == FLIT_INIT
+        && channel[e][0].hdr.pmsg[INIT_SEEN_BIT] && !channel[e][0].hdr.pmsg[INIT_UP_BIT];
+  endfunction
+
+  // Sent reports in order, after their lag. In INIT, mode 1 holds an init flit's report until
+  // the cycle of the next verdict that the end answers, mode 2 until report_k cycles after it.
+  task automatic report(int e);
+    if (report_q[e].size() == 0) return;
+    if (report_mode[e] inside {1, 2} && report_q[e][0].hdr.ftype == FLIT_INIT
+        && state_mon[e] == LINK_INIT && cycle < report_q[e][0].due + 400) begin
+      if (!answer_due(e)) return;
+      report_q[e][0].due = report_mode[e] == 1 ? cycle : cycle + report_k[e];
+      report_mode[e] = 3;
+    end
+    if (report_q[e][0].due <= cycle) begin
+      sent_valid[e] <= 1'b1;
+      sent_hdr[e]   <= report_q[e][0].hdr;
+      void'(report_q[e].pop_front());
+    end
   endtask
 
   // Receive: activity on the wire, width from the first cycle, verdict after decoding
@@ -539,6 +617,41 @@ module tb_pwr_mgr;
         && !rx_activity[e] && !pmsg_valid[e] && !cfg_in[e].wake;
   endtask
 
+  // Init flits: one every init period in QUIET and INIT while the transmitter is free, and an
+  // answer with the up bit to every init flit with seen set and up clear outside QUIET
+  task automatic check_init(int e);
+    logic verdict;
+    logic answer;
+    logic report_init;
+    logic init_in_flight;
+    verdict = rx_valid[e] && rx_good[e] && rx_hdr[e].ftype == FLIT_INIT;
+    answer  = verdict && rx_hdr[e].pmsg[INIT_SEEN_BIT] && !rx_hdr[e].pmsg[INIT_UP_BIT]
+           && state_mon[e] != LINK_QUIET;
+    report_init = sent_valid[e] && sent_hdr[e].ftype == FLIT_INIT;
+    init_in_flight = 1'b0;
+    foreach (report_q[e][i]) if (report_q[e][i].hdr.ftype == FLIT_INIT) init_in_flight = 1'b1;
+    if (report_init && init_expire_mon[e]) n_meet_timer++;
+    if (report_init && answer) n_meet_answer++;
+    if (init_in_flight && answer) n_answer_between++;
+
+    if (restart[e]) answer_wait[e] = 0;
+    if (answer_wait[e] > 0 && !tx_hold[e]) begin
+      answer_wait[e]++;
+      if (answer_wait[e] > INIT_SLACK + 2)
+        fail($sformatf("end %0d did not answer an init flit with seen set and up clear", e));
+    end
+    if (answer && !restart[e]) answer_wait[e] = 1;
+
+    if (state_mon[e] inside {LINK_QUIET, LINK_INIT} && !tx_hold[e] && !restart[e]) begin
+      init_gap[e]++;
+      if (init_gap[e] > INIT_PERIOD + INIT_SLACK)
+        fail($sformatf("end %0d sent no init flit for %0d cycles", e, init_gap[e]));
+    end else begin
+      init_gap[e] = 0;
+      init_run[e] = 0;
+    end
+  endtask
+
   task automatic check_end(int e);
     logic idle;
     if (!rst_n[e]) begin
@@ -550,6 +663,7 @@ module tb_pwr_mgr;
     end
     if ((eidle_req[e] || eidle_ack[e]) && !tx_hold[e])
       fail($sformatf("end %0d transmitter free in electrical idle", e));
+    check_init(e);
     if (eidle_req[e] && tx_left[e] > 0)
       fail($sformatf("end %0d electrical idle with a flit on the lanes", e));
     if (past[e].valid && eidle_req[e] && !past[e].eidle_req
@@ -612,6 +726,7 @@ module tb_pwr_mgr;
           model_reset(e);
         end else begin
           transmit(e);
+          report(e);
           phy(e);
           idle_inputs(e);
         end
@@ -1424,6 +1539,52 @@ module tb_pwr_mgr;
     end
   endtask
 
+  // Init requests against the sent reports of init flits. Case A: the report of each init flit
+  // of end 0 meets the next expiry of its init timer, with end 1 silent. Case B: end 1 reset
+  // with the link up, the verdict on the peer's init flit (seen, not up) in the cycle of the
+  // sent report of its own init flit, or a few cycles before that report.
+  task automatic test_init_overlap();
+    int unsigned sent_before;
+    for (int lag = int'(INIT_PERIOD) - 3; lag <= int'(INIT_PERIOD) + 1; lag++) begin
+      tick();
+      rst_n[1] <= 1'b0;
+      sent_lag[0] = lag;
+      reset_end(0, 3);
+      sent_before = n_init_sent[0];
+      wait_cycles(quiet_time[0] + 6 * INIT_PERIOD);
+      if (n_init_sent[0] - sent_before < 6)
+        fail($sformatf("%0d init flits in six init periods with a report lag of %0d",
+                       n_init_sent[0] - sent_before, lag));
+      sent_lag[0] = 0;
+      wait_cycles(2 * INIT_PERIOD);
+      rst_n[1] <= 1'b1;
+      bring_up();
+    end
+    if (n_meet_timer == 0) fail("no sent report met an expiry of the init timer");
+
+    traffic[0] <= 1'b1;
+    traffic[1] <= 1'b1;
+    // The acknowledge delay of end 1 sets the phase of the peer's init flits against its own,
+    // so that the peer's flit arrives just after end 1 starts one in INIT
+    for (int trial = 0; trial < 8; trial++) begin
+      wait_cycles(100);
+      report_mode[1] = trial % 2 == 0 ? 1 : 2;
+      report_k[1]    = 1 + trial / 2;
+      wake_delay[1]  = 34 + 2 * trial;
+      reset_end(1, 2);
+      bring_up();
+      report_mode[1] = 0;
+      wake_delay[1]  = 20;
+      if (n_link_up[0] != 6 + trial || n_link_up[1] != 6 + trial)
+        fail($sformatf("link-up events %0d and %0d after reset %0d of end 1", n_link_up[0],
+                       n_link_up[1], trial));
+    end
+    if (n_meet_answer == 0) fail("no answered verdict met a sent report");
+    if (n_answer_between == 0) fail("no answered verdict between an init start and its report");
+    $display("MEASURE %s report meets timer %0d, meets answer %0d, answer in flight %0d",
+             test_name, n_meet_timer, n_meet_answer, n_answer_between);
+  endtask
+
   // Reference timers: expiry after the limit in running cycles, 0 counted as 1
   task automatic test_timers();
     int unsigned run_count   [3];
@@ -1542,6 +1703,9 @@ module tb_pwr_mgr;
     pstrb         = '0;
     random_units  = 1'b1;
     manual_take   = 1'b0;
+    n_meet_timer     = 0;
+    n_meet_answer    = 0;
+    n_answer_between = 0;
     // Equal quiet times make both ends send and answer init flits in the same cycles
     quiet_time[0] = 16'd100;
     quiet_time[1] = $test$plusargs("symmetric") ? 16'd100 : 16'd300;
@@ -1589,6 +1753,11 @@ module tb_pwr_mgr;
       n_credit_req[e]       = 0;
       n_retrain_rep[e]      = 0;
       n_init_up[e]          = 0;
+      n_init_sent[e]        = 0;
+      last_init_at[e]       = 0;
+      sent_lag[e]           = 0;
+      report_mode[e]        = 0;
+      report_k[e]           = 0;
       n_flits[e]            = 0;
       first_flit_at[e]      = 0;
       payload_at[e]         = 0;
@@ -1628,6 +1797,7 @@ module tb_pwr_mgr;
       "pwr_wake_bit":                         test_wake_bit();
       "pwr_width_busy":                       test_width_busy();
       "pwr_timers":                           test_timers();
+      "pwr_init_overlap":                     test_init_overlap();
       default:                                fail("unknown test");
     endcase
     wait_cycles(20);

@@ -34,9 +34,10 @@ module tb_retry;
   } chan_item_t;
 
   typedef struct {
-    longint  cycle;
-    expect_e kind;
-    seq_t    seq;
+    longint            cycle;
+    expect_e           kind;
+    seq_t              seq;
+    logic [PMSG_W-1:0] pmsg;
   } start_rec_t;
 
   // ===========================================================================
@@ -438,7 +439,6 @@ module tb_retry;
       end else begin
         ack_count++;
       end
-      if (enc_sent_valid && enc_sent_hdr.ftype == FLIT_INIT) init_req <= 1'b0;
       if (pmsg_sent) pmsg_drop_wait = $urandom_range(SOURCE_LAG_MAX, 1);
       if (pmsg_drop_wait > 0) begin
         pmsg_drop_wait--;
@@ -708,7 +708,10 @@ module tb_retry;
   image_t                  m_image          [SEQ_MOD];
   logic                    m_timeout;
   logic                    m_retrain;
-  logic                    m_init_sent;
+  logic                    m_init_pend;
+  logic                    m_init_pend_up;
+  longint                  m_init_req_at;
+  int                      m_init_meets;
   image_t                  m_expect;
   int                      m_beat;
   logic                    m_in_flit;
@@ -791,6 +794,7 @@ module tb_retry;
   seq_t    exp_seq;
   logic    exp_counted;
   logic    exp_timeout_path;
+  logic    exp_init_ready;
 
   task automatic check_selection();
     logic boundary;
@@ -804,8 +808,11 @@ module tb_retry;
     exp_seq          = '0;
     exp_counted      = 1'b0;
     exp_timeout_path = 1'b0;
+    // A request pulse waits for an init flit, and one of the link down is void once it is up
+    exp_init_ready   = p_init_req || (m_init_pend && (m_init_pend_up || !p_link_up));
+    if (p_init_req) m_init_req_at = cycle - 1;
     if (boundary) begin
-      if (p_init_req && !m_init_sent) begin
+      if (exp_init_ready) begin
         exp_kind = EXP_INIT;
       end else if (p_link_up && (m_timeout || m_pending != '0 || m_sweep != '0)) begin
         if (m_timeout) begin
@@ -882,6 +889,7 @@ module tb_retry;
       rec.cycle = cycle - 1;
       rec.kind  = exp_kind;
       rec.seq   = exp_seq;
+      rec.pmsg  = p_init_pmsg;
       starts.push_back(rec);
       if (trace) $display("%0d start %s seq %0d", rec.cycle, rec.kind.name(), rec.seq);
       m_in_flit = 1'b1;
@@ -913,7 +921,8 @@ module tb_retry;
     oldest_taken = 1'b0;
 
     // Effects of the start
-    m_init_sent  = (exp_kind == EXP_INIT) || (m_init_sent && p_init_req);
+    m_init_pend  = exp_init_ready && (exp_kind != EXP_INIT);
+    if (p_init_req) m_init_pend_up = p_link_up;
     if (exp_kind == EXP_RETX || exp_kind == EXP_ESCALATE) begin
       if (!exp_timeout_path) begin
         m_pending[exp_seq] = 1'b0;
@@ -1050,10 +1059,11 @@ module tb_retry;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
-      have_prev   = 1'b0;
-      m_in_flit   = 1'b0;
-      m_init_sent = 1'b0;
-      exp_kind    = EXP_NONE;
+      have_prev      = 1'b0;
+      m_in_flit      = 1'b0;
+      m_init_pend    = 1'b0;
+      m_init_pend_up = 1'b0;
+      exp_kind       = EXP_NONE;
     end else begin
       if (have_prev) begin
         check_accept();
@@ -1061,6 +1071,7 @@ module tb_retry;
         apply_events();
         check_rx_events();
       end
+      if (init_req && enc_sent_valid && enc_sent_hdr.ftype == FLIT_INIT) m_init_meets++;
       p_valid = rt_beat_valid;
       p_ready = rt_beat_ready;
       p_beat = rt_beat;
@@ -1121,6 +1132,14 @@ module tb_retry;
     hdr.first  = slot_idx_t'(NO_FIRST);
     queue_header(hdr, 1'b1, 0);
     wait_cycles(4);
+  endtask
+
+  // One request pulse of the manager, with the seen and up bits it presents from then on
+  task automatic init_pulse(logic [PMSG_W-1:0] code);
+    init_pmsg <= code;
+    init_req  <= 1'b1;
+    @(posedge clk);
+    init_req <= 1'b0;
   endtask
 
   task automatic wait_idle(int limit = 2000);
@@ -1276,12 +1295,10 @@ module tb_retry;
 
     // Init flit with the link down, once per request, with a slow sent report
     sent_delay = 8;
-    init_pmsg <= 4'h1;
-    init_req  <= 1'b1;
+    init_pulse(4'h1);
     wait_cycles(40);
     if (m_init_count != 1) fail($sformatf("%0d init flits for one request", m_init_count));
-    if (init_req) fail("init request not answered");
-    init_req <= 1'b1;
+    init_pulse(4'h1);
     wait_cycles(40);
     if (m_init_count != 2) fail("second init request not answered");
     sent_delay = 1;
@@ -1419,6 +1436,112 @@ module tb_retry;
     if (!rt_empty) fail("window not empty after the restart");
   endtask
 
+  // Init starts since a mark, with the seen and up bits of each
+  function automatic int init_starts(int since);
+    int total;
+    total = 0;
+    for (int index = since; index < starts.size(); index++) begin
+      if (starts[index].kind == EXP_INIT) total++;
+    end
+    return total;
+  endfunction
+
+  // Init requests against init flits in flight. Each request pulse must be answered by an init
+  // flit started in or after the pulse cycle, one flit for all the requests before its start.
+  // The reference model checks every start, these checks count the flits.
+  task automatic test_init_overlap();
+    int mark;
+    logic [PMSG_W-1:0] code;
+    pk_enable   = 1'b0;
+    ready_force = 1'b1;
+    sent_delay  = 6;
+
+    // A lone request on an idle transmitter starts in its own cycle
+    mark = starts.size();
+    init_pulse(4'h1);
+    wait_cycles(30);
+    if (init_starts(mark) != 1) fail("lone init request not answered once");
+    if (starts[mark].cycle != m_init_req_at) fail("lone init request not started in its cycle");
+
+    // A second request at every offset from the start of the first: in its start cycle,
+    // between its start and its sent report, with the report, and after it
+    m_init_meets = 0;
+    for (int offset = 0; offset < 12; offset++) begin
+      mark = starts.size();
+      code = 4'(offset & 3);
+      init_pulse(code);
+      while (starts.size() == mark) @(posedge clk);
+      repeat (offset) @(posedge clk);
+      init_pulse(~code & 4'h3);
+      wait_cycles(40);
+      if (init_starts(mark) != 2)
+        fail($sformatf("request %0d cycles after an init start: %0d init flits",
+                       offset, init_starts(mark)));
+      if (starts[$].pmsg != (~code & 4'h3)) fail("second init flit carries the old bits");
+    end
+    if (m_init_meets == 0) fail("no request met the sent report of an init flit");
+
+    // Requests every cycle, as with an init period of one
+    mark = starts.size();
+    init_req <= 1'b1;
+    for (int step = 0; step < 40; step++) begin
+      init_pmsg <= 4'(step & 3);
+      @(posedge clk);
+    end
+    init_req <= 1'b0;
+    wait_cycles(40);
+    if (init_starts(mark) < 3) fail("requests every cycle starve the init flits");
+    if (starts[$].pmsg != 4'd3) fail("last init flit not built after the last request");
+
+    // Requests under the hold merge into one flit with the bits of its start
+    mark = starts.size();
+    tx_hold <= 1'b1;
+    init_pulse(4'h1);
+    wait_cycles(5);
+    init_pulse(4'h2);
+    wait_cycles(5);
+    init_pmsg <= 4'h3;
+    wait_cycles(2);
+    tx_hold <= 1'b0;
+    wait_cycles(40);
+    if (init_starts(mark) != 1) fail("requests under the hold not merged into one flit");
+    if (starts[$].pmsg != 4'h3) fail("merged init flit not built at its start");
+
+    // A request of the link down is void at link-up, one raised with the link-up is not
+    mark = starts.size();
+    tx_hold <= 1'b1;
+    init_pulse(4'h1);
+    wait_cycles(3);
+    link_up <= 1'b1;
+    wait_cycles(3);
+    tx_hold <= 1'b0;
+    wait_cycles(40);
+    if (init_starts(mark) != 0) fail("init request of the link down sent after link-up");
+    link_up <= 1'b0;
+    wait_cycles(3);
+    tx_hold <= 1'b1;
+    init_pulse(4'h1);
+    wait_cycles(3);
+    link_up <= 1'b1;
+    init_pulse(4'h3);
+    wait_cycles(3);
+    tx_hold <= 1'b0;
+    wait_cycles(40);
+    if (init_starts(mark) != 1 || starts[$].pmsg != 4'h3) fail("answer at link-up not sent once");
+
+    // Requests while up, between payload flits
+    pk_enable = 1'b1;
+    pk_limit  = pk_made + 4;
+    mark = starts.size();
+    init_pulse(4'h3);
+    while (m_new_count == 0) @(posedge clk);
+    init_pulse(4'h3);
+    wait_idle();
+    if (init_starts(mark) != 2) fail("init requests around payload flits not answered once each");
+    sent_delay  = 1;
+    ready_force = 1'b0;
+  endtask
+
   // Link controller triggers and the fields of outgoing headers
   task automatic test_lctrl();
     link_up <= 1'b1;
@@ -1554,6 +1677,7 @@ module tb_retry;
       "retry_directed":   test_directed();
       "lctrl_directed":   test_lctrl();
       "retry_reset":      test_reset();
+      "retry_init_overlap": test_init_overlap();
       default:            fail("unknown test");
     endcase
     wait_cycles(10);
