@@ -118,7 +118,9 @@ module pyl_retry
 
   // Flit selection
   logic         load;
+  logic         boundary_free;
   logic         boundary;
+  logic         replay_settle_q;
   logic         pick_live;
   entry_t       retx_entry;
   logic         retx_sweep;
@@ -230,7 +232,10 @@ module pyl_retry
   // ===========================================================================
   assign request         = pending_q | sweep_q;
   assign load            = !out_valid_q || beat_ready_i;
-  assign boundary        = load && !active_q && !tx_hold_i && !restart_i;
+  assign boundary_free   = load && !active_q && !tx_hold_i && !restart_i;
+  // The picker chooses from the requests of the cycle before, so it sees the retrain sweep two
+  // cycles after the pulse. Until then only an init flit, which it does not choose, may start.
+  assign boundary        = boundary_free && !retrain_replay_i && !replay_settle_q;
   assign pick_live       = pick_valid && request[pick_entry];
 
   // Retransmission source, the timeout always names the oldest
@@ -248,7 +253,7 @@ module pyl_retry
   assign init_ready      = init_req_i || (init_pend_q && (init_pend_up_q || !link_up_i));
 
   // Priority: init, retransmission, new payload, control
-  assign start_init      = boundary && init_ready;
+  assign start_init      = boundary_free && init_ready;
   assign retx_take       = boundary && !init_ready && retx_due;
   assign start_retx      = retx_take && !retx_spent;
   assign retx_escalate   = retx_take && retx_spent;
@@ -474,6 +479,7 @@ module pyl_retry
       retrain_req_q   <= 1'b0;
       init_pend_q     <= 1'b0;
       init_pend_up_q  <= 1'b0;
+      replay_settle_q <= 1'b0;
       active_q        <= 1'b0;
       kind_q          <= KIND_CTRL;
       beat_idx_q      <= '0;
@@ -501,6 +507,7 @@ module pyl_retry
       retrain_req_q   <= retrain_req_d;
       init_pend_q     <= init_pend_d;
       if (init_req_i) init_pend_up_q <= link_up_i;
+      replay_settle_q <= retrain_replay_i;
       active_q        <= active_d;
       kind_q          <= kind_d;
       beat_idx_q      <= beat_idx_d;
@@ -548,8 +555,8 @@ module pyl_retry
 
   // Clocked while a beat, a request, a timer or an event is in flight
   assign busy_o = out_valid_q || active_q || timeout_q || (|request) || pick_valid
-               || init_pend_q || replay_q || ack_bad_q || credit_update_q || timer_restart_q
-               || credit_stall_q;
+               || init_pend_q || replay_settle_q || replay_q || ack_bad_q || credit_update_q
+               || timer_restart_q || credit_stall_q;
 
   // ===========================================================================
   // Assertions
@@ -585,6 +592,24 @@ module pyl_retry
   // Init requests: each is served by an init flit started in or after its cycle, one for all
   `PYL_ASSERT(a_init_kept, init_ready && !start_init |=> init_pend_q)
   `PYL_ASSERT(a_init_once, start_init |=> !init_pend_q)
+
+  // Retrain pass: nothing the picker chooses starts before it has seen the sweep, and the first
+  // payload flit is the oldest unacknowledged one
+  `PYL_ASSERT(a_replay_settle,
+              retrain_replay_i || replay_settle_q |-> !(start_retx || start_new || start_ctrl))
+`ifndef SYNTHESIS
+  logic replay_first_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_first_q <= 1'b0;
+    end else begin
+      replay_first_q <= (replay_first_q || retrain_replay_i) && !start_retx && !start_new
+                     && !restart_i;
+    end
+  end
+  `PYL_ASSERT(a_replay_first_oldest, replay_first_q && start_retx |-> retx_entry == oldest_entry)
+  `PYL_ASSERT(a_replay_first_swept, replay_first_q && start_new |-> outstanding_q == '0)
+`endif
 
   `PYL_COVER(c_window_full, window_full && flit_valid_i)
   `PYL_COVER(c_seq_wrap, start_new && (next_q == '1))

@@ -37,6 +37,7 @@ module tb_retry;
     longint            cycle;
     expect_e           kind;
     seq_t              seq;
+    int                pass;
     logic [PMSG_W-1:0] pmsg;
   } start_rec_t;
 
@@ -56,6 +57,7 @@ module tb_retry;
   int     consume_max = 20;
   int     replay_limit = 400;
   int     sent_delay = 1;
+  int     release_lag = 0;
   int     watchdog = 400000;
   logic   trace = 1'b0;
 
@@ -410,8 +412,10 @@ module tb_retry;
   int   replay_count;
   int   ack_count;
   logic auto_retrain;
+  logic retrain_go;
   int   retrain_phase;
   int   retrain_wait;
+  int   retrain_left;
   int   retrains;
 
   always @(posedge clk or negedge rst_n) begin
@@ -447,7 +451,9 @@ module tb_retry;
     end
   end
 
-  // Hold, drain, replay
+  // Hold, drain, replay. The hold is released release_lag cycles after the replay pulse is set,
+  // in the pulse cycle by default as the manager does. retrain_go starts a pass without a
+  // request, as the peer's RETRAIN does.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retrain_phase = 0;
@@ -455,8 +461,9 @@ module tb_retry;
       retrain_replay <= 1'b0;
       case (retrain_phase)
         0:
-        if (auto_retrain && retrain_req) begin
+        if ((auto_retrain && retrain_req) || retrain_go) begin
           tx_hold <= 1'b1;
+          retrain_go    = 1'b0;
           retrain_phase = 1;
           retrain_wait  = 0;
         end
@@ -464,13 +471,19 @@ module tb_retry;
           retrain_wait = rt_beat_valid ? 0 : retrain_wait + 1;
           if (retrain_wait >= 2) begin
             retrain_replay <= 1'b1;
+            retrain_left  = release_lag;
+            if (retrain_left == 0) tx_hold <= 1'b0;
             retrain_phase = 2;
             retrains++;
           end
         end
         default: begin
-          tx_hold <= 1'b0;
-          retrain_phase = 0;
+          if (retrain_left == 0) begin
+            retrain_phase = 0;
+          end else begin
+            retrain_left--;
+            if (retrain_left == 0) tx_hold <= 1'b0;
+          end
         end
       endcase
     end
@@ -710,8 +723,12 @@ module tb_retry;
   logic                    m_retrain;
   logic                    m_init_pend;
   logic                    m_init_pend_up;
+  logic                    m_pass_first;
+  int                      m_passes;
   longint                  m_init_req_at;
   int                      m_init_meets;
+  seq_t                    m_pass_oldest    [      $];
+  int                      m_pass_count     [      $];
   image_t                  m_expect;
   int                      m_beat;
   logic                    m_in_flit;
@@ -733,6 +750,7 @@ module tb_retry;
   logic                    p_hold;
   logic                    p_restart;
   logic                    p_retrain_replay;
+  logic                    pp_retrain_replay;
   logic                    p_init_req;
   logic       [PMSG_W-1:0] p_init_pmsg;
   logic                    p_flit_valid;
@@ -797,11 +815,15 @@ module tb_retry;
   logic    exp_init_ready;
 
   task automatic check_selection();
+    logic free;
     logic boundary;
     logic started;
     hdr_t hdr;
     int   pick;
-    boundary         = (!p_valid || (p_ready && p_beat.eof)) && !p_hold && !p_restart;
+    // An init flit starts at any free boundary. Every other flit waits two cycles after a
+    // retrain pulse, until the pick has seen the sweep.
+    free             = (!p_valid || (p_ready && p_beat.eof)) && !p_hold && !p_restart;
+    boundary         = free && !p_retrain_replay && !pp_retrain_replay;
     started          = rt_beat_valid && (!p_valid || (p_ready && p_beat.eof));
     hdr              = rt_beat.data[HDR_W-1:0];
     exp_kind         = EXP_NONE;
@@ -810,11 +832,15 @@ module tb_retry;
     exp_timeout_path = 1'b0;
     // A request pulse waits for an init flit, and one of the link down is void once it is up
     exp_init_ready   = p_init_req || (m_init_pend && (m_init_pend_up || !p_link_up));
+    if (p_retrain_replay) begin
+      m_pass_first = 1'b1;
+      m_passes++;
+    end
     if (p_init_req) m_init_req_at = cycle - 1;
-    if (boundary) begin
-      if (exp_init_ready) begin
-        exp_kind = EXP_INIT;
-      end else if (p_link_up && (m_timeout || m_pending != '0 || m_sweep != '0)) begin
+    if (free && exp_init_ready) begin
+      exp_kind = EXP_INIT;
+    end else if (boundary) begin
+      if (p_link_up && (m_timeout || m_pending != '0 || m_sweep != '0)) begin
         if (m_timeout) begin
           exp_kind         = EXP_RETX;
           exp_seq          = m_oldest;
@@ -842,7 +868,17 @@ module tb_retry;
     end
 
     if (started && !rt_beat.sof) fail("flit started without sof");
-    if (started && !boundary) fail("flit started while held or mid-flit");
+    if (started && !free) fail("flit started while held or mid-flit");
+
+    // The first payload flit after a retrain pass is the oldest unacknowledged flit, or a new
+    // one when none is unacknowledged
+    if (started && m_pass_first && hdr.ftype == FLIT_PAYLOAD) begin
+      if (hdr.seq != (m_outstanding != 0 ? m_oldest : m_next)) begin
+        fail($sformatf("first payload flit after retrain pass %0d is %0d, oldest of %0d is %0d",
+                       m_passes, hdr.seq, m_outstanding, m_oldest));
+      end
+      m_pass_first = 1'b0;
+    end
 
     case (exp_kind)
       EXP_NONE, EXP_ESCALATE: begin
@@ -889,6 +925,7 @@ module tb_retry;
       rec.cycle = cycle - 1;
       rec.kind  = exp_kind;
       rec.seq   = exp_seq;
+      rec.pass  = m_passes;
       rec.pmsg  = p_init_pmsg;
       starts.push_back(rec);
       if (trace) $display("%0d start %s seq %0d", rec.cycle, rec.kind.name(), rec.seq);
@@ -986,6 +1023,8 @@ module tb_retry;
 
     // Retrain sweep over the unacknowledged flits
     if (p_retrain_replay) begin
+      m_pass_oldest.push_back(m_oldest);
+      m_pass_count.push_back(m_outstanding);
       m_pending = '0;
       m_sweep   = '0;
       for (int offset = 0; offset < m_outstanding; offset++) begin
@@ -1059,11 +1098,14 @@ module tb_retry;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
-      have_prev      = 1'b0;
-      m_in_flit      = 1'b0;
-      m_init_pend    = 1'b0;
-      m_init_pend_up = 1'b0;
-      exp_kind       = EXP_NONE;
+      have_prev         = 1'b0;
+      m_in_flit         = 1'b0;
+      m_init_pend       = 1'b0;
+      m_init_pend_up    = 1'b0;
+      m_pass_first      = 1'b0;
+      p_retrain_replay  = 1'b0;
+      pp_retrain_replay = 1'b0;
+      exp_kind          = EXP_NONE;
     end else begin
       if (have_prev) begin
         check_accept();
@@ -1078,6 +1120,7 @@ module tb_retry;
       p_link_up = link_up;
       p_hold = tx_hold;
       p_restart = restart;
+      pp_retrain_replay = p_retrain_replay;
       p_retrain_replay = retrain_replay;
       p_init_req = init_req;
       p_init_pmsg = init_pmsg;
@@ -1187,6 +1230,7 @@ module tb_retry;
     peer_on        = 1'b0;
     trk_on         = 1'b0;
     auto_retrain   = 1'b1;
+    retrain_go     = 1'b0;
     ready_force    = 1'b0;
     pk_enable      = 1'b1;
     pk_limit       = 0;
@@ -1542,6 +1586,109 @@ module tb_retry;
     ready_force = 1'b0;
   endtask
 
+  // A retrain pass without a request, as on the peer's RETRAIN. Returns once the replay pulse
+  // is set, with the index of the pass that the reference model gives its starts.
+  task automatic retrain_pass(output int pass);
+    int pulses_before;
+    pulses_before = retrains;
+    retrain_go = 1'b1;
+    while (retrains == pulses_before) @(posedge clk);
+    pass = retrains;
+  endtask
+
+  function automatic int pass_retx(int pass);
+    int total;
+    total = 0;
+    foreach (starts[index]) begin
+      if (starts[index].pass == pass && starts[index].kind == EXP_RETX) total++;
+    end
+    return total;
+  endfunction
+
+  function automatic credit_t returned();
+    return credit_t'(m_credit_sent - credit_t'(m_credit_used));
+  endfunction
+
+  // Every unacknowledged flit of the pass, in order, before any new flit
+  task automatic check_pass_order(int pass, string what);
+    int   count;
+    seq_t seq;
+    count = 0;
+    seq   = m_pass_oldest[pass-1];
+    foreach (starts[index]) begin
+      if (starts[index].pass == pass && count < m_pass_count[pass-1]
+          && (starts[index].kind == EXP_RETX || starts[index].kind == EXP_NEW)) begin
+        if (starts[index].kind != EXP_RETX || starts[index].seq != seq) begin
+          fail($sformatf("%s: payload flit %0d of the pass is %s %0d, expected %0d", what, count,
+                         starts[index].kind.name(), starts[index].seq, seq));
+        end
+        seq = seq + 1'b1;
+        count++;
+      end
+    end
+    if (count != m_pass_count[pass-1])
+      fail($sformatf("%s: %0d of %0d flits resent", what, count, m_pass_count[pass-1]));
+  endtask
+
+  // Retrain passes: with no request pending (the peer's RETRAIN), with NAKs of newer flits
+  // pending, and during the sweep of an earlier pass
+  task automatic test_retrain_first();
+    int pass;
+    int base;
+    link_up <= 1'b1;
+    replay_limit = 100000;
+    ready_force  = 1'b1;
+    auto_retrain = 1'b0;
+    for (int lag = 0; lag < 3; lag++) begin
+      release_lag = lag;
+      send_flits(10);
+      base = int'(m_oldest);
+
+      // No request pending, a new flit waiting at the packer
+      tx_hold <= 1'b1;
+      pk_limit = pk_made + 3;
+      wait_cycles(10);
+      retrain_pass(pass);
+      wait_idle();
+      check_pass_order(pass, $sformatf("no request, lag %0d", lag));
+
+      // NAKs of newer flits pending when the pass starts
+      tx_hold <= 1'b1;
+      wait_cycles(4);
+      send_header(FLIT_PAYLOAD, seq_t'(base - 1), 4, returned());
+      send_header(FLIT_PAYLOAD, seq_t'(base - 1), 7, returned());
+      if (m_pending == '0) fail("NAKs not pending before the pass");
+      pk_limit = pk_made + 2;
+      wait_cycles(10);
+      retrain_pass(pass);
+      wait_idle();
+      check_pass_order(pass, $sformatf("NAKs pending, lag %0d", lag));
+
+      // A second pass during the sweep of the first
+      retrain_pass(pass);
+      while (pass_retx(pass) < 3) @(posedge clk);
+      retrain_go = 1'b1;
+      while (retrains == pass) @(posedge clk);
+      if (m_sweep == '0) fail("sweep over before the second pass");
+      pass = retrains;
+      wait_idle();
+      check_pass_order(pass, $sformatf("interrupted sweep, lag %0d", lag));
+
+      // Everything acknowledged, then a pass with nothing to resend
+      send_header(FLIT_PAYLOAD, m_next - 1'b1, 0, returned());
+      wait_idle();
+      if (!rt_empty) fail("window not empty");
+      tx_hold <= 1'b1;
+      pk_limit = pk_made + 2;
+      wait_cycles(10);
+      retrain_pass(pass);
+      wait_idle();
+      check_pass_order(pass, $sformatf("nothing unacknowledged, lag %0d", lag));
+    end
+    auto_retrain = 1'b1;
+    release_lag  = 0;
+  endtask
+
   // Link controller triggers and the fields of outgoing headers
   task automatic test_lctrl();
     link_up <= 1'b1;
@@ -1665,6 +1812,7 @@ module tb_retry;
     void'($value$plusargs("hdr_gap=%d", hdr_gap));
     void'($value$plusargs("replay_limit=%d", replay_limit));
     void'($value$plusargs("sent_delay=%d", sent_delay));
+    void'($value$plusargs("release_lag=%d", release_lag));
     void'($value$plusargs("watchdog=%d", watchdog));
     trace = $test$plusargs("trace");
     void'($urandom(seed));
@@ -1678,6 +1826,7 @@ module tb_retry;
       "lctrl_directed":   test_lctrl();
       "retry_reset":      test_reset();
       "retry_init_overlap": test_init_overlap();
+      "retry_retrain_first": test_retrain_first();
       default:            fail("unknown test");
     endcase
     wait_cycles(10);
