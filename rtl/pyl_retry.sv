@@ -118,7 +118,9 @@ module pyl_retry
 
   // Flit selection
   logic         load;
+  logic         boundary_free;
   logic         boundary;
+  logic         replay_settle_q;
   logic         pick_live;
   entry_t       retx_entry;
   logic         retx_sweep;
@@ -137,8 +139,9 @@ module pyl_retry
   logic         start;
   kind_e        start_kind;
   logic         oldest_taken;
-  logic         init_sent_q;
-  logic         init_sent_d;
+  logic         init_pend_q;
+  logic         init_pend_d;
+  logic         init_pend_up_q;
 
   // Beat stream
   logic         active_q;
@@ -229,7 +232,10 @@ module pyl_retry
   // ===========================================================================
   assign request         = pending_q | sweep_q;
   assign load            = !out_valid_q || beat_ready_i;
-  assign boundary        = load && !active_q && !tx_hold_i && !restart_i;
+  assign boundary_free   = load && !active_q && !tx_hold_i && !restart_i;
+  // The picker chooses from the requests of the cycle before, so it sees the retrain sweep two
+  // cycles after the pulse. Until then only an init flit, which it does not choose, may start.
+  assign boundary        = boundary_free && !retrain_replay_i && !replay_settle_q;
   assign pick_live       = pick_valid && request[pick_entry];
 
   // Retransmission source, the timeout always names the oldest
@@ -242,10 +248,12 @@ module pyl_retry
   assign retx_due        = link_up_i && (timeout_q || pick_live);
   assign new_ready       = link_up_i && flit_valid_i && !window_full && !credit_empty;
   assign ctrl_ready      = link_up_i && ctrl_req_i;
-  assign init_ready      = init_req_i && !init_sent_q;
+  // Each request pulse waits for an init flit started in or after its cycle. A request of the
+  // link down is void once the link is up, unless a request comes with it.
+  assign init_ready      = init_req_i || (init_pend_q && (init_pend_up_q || !link_up_i));
 
   // Priority: init, retransmission, new payload, control
-  assign start_init      = boundary && init_ready;
+  assign start_init      = boundary_free && init_ready;
   assign retx_take       = boundary && !init_ready && retx_due;
   assign start_retx      = retx_take && !retx_spent;
   assign retx_escalate   = retx_take && retx_spent;
@@ -266,8 +274,8 @@ module pyl_retry
     end
   end
 
-  // One init flit per request level
-  assign init_sent_d = start_init || (init_sent_q && init_req_i);
+  // One init flit serves every request up to its start
+  assign init_pend_d = init_ready && !start_init;
 
   // ===========================================================================
   // Beat generation
@@ -469,7 +477,9 @@ module pyl_retry
       replay_cnt_q    <= '0;
       timeout_q       <= 1'b0;
       retrain_req_q   <= 1'b0;
-      init_sent_q     <= 1'b0;
+      init_pend_q     <= 1'b0;
+      init_pend_up_q  <= 1'b0;
+      replay_settle_q <= 1'b0;
       active_q        <= 1'b0;
       kind_q          <= KIND_CTRL;
       beat_idx_q      <= '0;
@@ -495,7 +505,9 @@ module pyl_retry
       replay_cnt_q    <= replay_cnt_d;
       timeout_q       <= timeout_d;
       retrain_req_q   <= retrain_req_d;
-      init_sent_q     <= init_sent_d;
+      init_pend_q     <= init_pend_d;
+      if (init_req_i) init_pend_up_q <= link_up_i;
+      replay_settle_q <= retrain_replay_i;
       active_q        <= active_d;
       kind_q          <= kind_d;
       beat_idx_q      <= beat_idx_d;
@@ -543,8 +555,8 @@ module pyl_retry
 
   // Clocked while a beat, a request, a timer or an event is in flight
   assign busy_o = out_valid_q || active_q || timeout_q || (|request) || pick_valid
-               || init_sent_q || replay_q || ack_bad_q || credit_update_q || timer_restart_q
-               || credit_stall_q;
+               || init_pend_q || replay_settle_q || replay_q || ack_bad_q || credit_update_q
+               || timer_restart_q || credit_stall_q;
 
   // ===========================================================================
   // Assertions
@@ -576,6 +588,28 @@ module pyl_retry
   `PYL_ASSERT(a_replay_bound,
               start_retx && !retx_sweep |-> replay_cnt_q[retx_entry] < replay_cnt_t'(MAX_REPLAYS))
   `PYL_ASSERT(a_retrain_held, retrain_req_o && !retrain_replay_i && !restart_i |=> retrain_req_o)
+
+  // Init requests: each is served by an init flit started in or after its cycle, one for all
+  `PYL_ASSERT(a_init_kept, init_ready && !start_init |=> init_pend_q)
+  `PYL_ASSERT(a_init_once, start_init |=> !init_pend_q)
+
+  // Retrain pass: nothing the picker chooses starts before it has seen the sweep, and the first
+  // payload flit is the oldest unacknowledged one
+  `PYL_ASSERT(a_replay_settle,
+              retrain_replay_i || replay_settle_q |-> !(start_retx || start_new || start_ctrl))
+`ifndef SYNTHESIS
+  logic replay_first_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_first_q <= 1'b0;
+    end else begin
+      replay_first_q <= (replay_first_q || retrain_replay_i) && !start_retx && !start_new
+                     && !restart_i;
+    end
+  end
+  `PYL_ASSERT(a_replay_first_oldest, replay_first_q && start_retx |-> retx_entry == oldest_entry)
+  `PYL_ASSERT(a_replay_first_swept, replay_first_q && start_new |-> outstanding_q == '0)
+`endif
 
   `PYL_COVER(c_window_full, window_full && flit_valid_i)
   `PYL_COVER(c_seq_wrap, start_new && (next_q == '1))
