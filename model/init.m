@@ -21,6 +21,9 @@ const
   WRITES     : 3;
   IDS        : WRITES + 1;
 
+-- Width writes and resets share the WRITES budget, so a run with a reset has
+-- two writes. Three writes with a reset run past the time limit.
+
 type
   end_t     : scalarset(2);
   state_t   : enum { QUIET, INIT, UP };
@@ -57,8 +60,10 @@ type
     request  : boolean;
     req_w    : width_t;
     req_due  : boolean;
+    req_open : boolean;
     req_tag  : boolean;
     req_id   : id_t;
+    held     : boolean;
     sent_tag : boolean;
     next_id  : id_t;
     answer   : boolean;
@@ -145,8 +150,10 @@ end;
 
 procedure drop_request(e : end_t);
 begin
-  node[e].request := false;
-  node[e].req_due := false;
+  node[e].request  := false;
+  node[e].req_due  := false;
+  node[e].req_open := false;
+  node[e].held     := false;
   undefine node[e].req_w;
   undefine node[e].req_tag;
   undefine node[e].req_id;
@@ -251,13 +258,21 @@ begin
       node[e].answer_s := false;
       node[e].answer_i := f.id;
     elsif node[e].request & narrower(node[e].req_w, f.width) then
-      -- own narrower request wins, the peer drops its own and its next
-      -- request can carry the tag answered last
+      -- own narrower request wins, the peer sends this one again for the
+      -- narrower width with the same tag, a new request here
       undefine node[e].last_tag;
       undefine node[e].last_id;
     else
       if node[e].request & node[e].req_w != f.width then
-        drop_request(e);
+        if node[e].req_open | node[e].req_tag = node[e].sent_tag then
+          -- offered or sent: kept with its tag, for the winning width
+          node[e].req_w    := f.width;
+          node[e].req_due  := true;
+          node[e].req_open := false;
+          node[e].held     := false;
+        else
+          drop_request(e);
+        endif;
       endif;
       node[e].answer   := true;
       node[e].answer_w := f.width;
@@ -274,8 +289,12 @@ begin
         error "acknowledge of another request completes it";
       endif;
       node[e].width := f.width;
-      drop_request(e);
-      start_request(e, node[e].target);
+      if node[e].held then
+        drop_request(e);
+        start_request(e, node[e].target);
+      else
+        drop_request(e);
+      endif;
     endif;
   endswitch;
 end;
@@ -362,7 +381,7 @@ ruleset e : end_t do
   end;
 
   rule "send width request"
-    node[e].state = UP & can_send(e) & !node[e].answer & node[e].req_due
+    node[e].state = UP & can_send(e) & !node[e].answer & node[e].req_due & node[e].req_open
   ==>
   var f : flit_t;
   begin
@@ -377,6 +396,14 @@ ruleset e : end_t do
     node[e].req_due  := false;
   end;
 
+  -- lanes of a new or retargeted request ready, its message offered
+  rule "width lanes ready"
+    node[e].request & node[e].req_due & !node[e].req_open
+  ==>
+  begin
+    node[e].req_open := true;
+  end;
+
   rule "width timeout"
     node[e].request & !node[e].req_due
   ==>
@@ -386,7 +413,7 @@ ruleset e : end_t do
 
   ruleset w : width_t do
     rule "write target width"
-      writes < WRITES & node[e].target != w
+      writes + resets < WRITES & node[e].target != w
     ==>
     begin
       writes := writes + 1;
@@ -394,12 +421,14 @@ ruleset e : end_t do
       -- held while a request is outstanding, see the acknowledge
       if node[e].state = UP & !node[e].request then
         start_request(e, w);
+      elsif node[e].state = UP then
+        node[e].held := true;
       endif;
     end;
   end;
 
   rule "reset"
-    resets < RESETS
+    resets < RESETS & writes + resets < WRITES
   ==>
   begin
     resets := resets + 1;

@@ -105,6 +105,7 @@ module pyl_pwr_mgr_width
   logic       narrower_req;
   logic       take_req;
   logic       drop_own;
+  logic       req_offered;
   logic       complete;
   logic       req_lanes_ready;
   logic       rsp_lanes_ready;
@@ -135,6 +136,10 @@ module pyl_pwr_mgr_width
   assign narrower_req = outstanding && rx_width < req_width_q;
   assign take_req = rx_req && rsp_state_q == RSP_IDLE;
   assign drop_own = take_req && !repeat_req && narrower_req;
+
+  // A request offered to the arbiter can still reach the peer. A narrower crossing request
+  // therefore retargets it to its own width with the same tag instead of dropping it.
+  assign req_offered = ini_state_q inside {INI_SEND, INI_WAIT} || sent_tag_q == req_tag_q;
 
   assign complete = rx_ack && outstanding && rx_width == req_width_q && rx_tag == req_tag_q;
 
@@ -226,8 +231,8 @@ module pyl_pwr_mgr_width
     endcase
 
     // Received requests, taken only by an idle responder since the peer holds one at a time.
-    // An ignored request clears the answered tag, because the peer drops it and its next
-    // request carries the tag that was answered last.
+    // An ignored wider request clears the answered tag, because the peer sends it again for
+    // the narrower width and that copy must be taken as new.
     if (take_req) begin
       if (repeat_req) begin
         rsp_state_d  = RSP_LANES;
@@ -238,7 +243,8 @@ module pyl_pwr_mgr_width
         answered_d = 1'b0;
       end else begin
         if (drop_own) begin
-          ini_state_d = INI_IDLE;
+          ini_state_d = req_offered ? INI_LANES : INI_IDLE;
+          req_width_d = rx_width;
           held_d      = 1'b0;
           start_d     = 1'b0;
         end
@@ -358,8 +364,14 @@ module pyl_pwr_mgr_width
               ack_valid_o && !rsp_switch_q && !complete && link_up_i |-> tx_width_d == tx_width_q)
   `PYL_ASSERT(a_tag_new_request, $changed(req_tag_q) |-> $past(!outstanding || !link_up_i))
   `PYL_ASSERT(a_tag_from_sent,
-              link_up_i && sent_req && sent_tag == sent_tag_q |-> sent_width == sent_width_q)
+              link_up_i && sent_req && sent_tag == sent_tag_q |-> sent_width <= sent_width_q)
+  `PYL_ASSERT(a_offered_kept,
+              link_up_i && outstanding && req_offered && !complete |=> outstanding || !link_up_i)
+  `PYL_ASSERT(a_retarget_narrower,
+              outstanding && $past(outstanding) && $changed(req_width_q)
+              |-> req_width_q < $past(req_width_q) && $stable(req_tag_q))
   `PYL_COVER(c_crossing_narrower, drop_own)
+  `PYL_COVER(c_retargeted, drop_own && req_offered)
   `PYL_COVER(c_crossing_wider, take_req && !repeat_req && wider_req)
   `PYL_COVER(c_repeat_answered, take_req && repeat_req && outstanding)
   `PYL_COVER(c_held_discarded, drop_own && held_q)

@@ -1169,6 +1169,53 @@ module tb_pwr_mgr;
     check_lanes(WIDTH_X8);
   endtask
 
+  // A late repeat acknowledged again after the peer's own request left
+  task automatic test_tag_stale_reack();
+    int unsigned start;
+    int unsigned request_at;
+    int unsigned ack_x4_at;
+    bring_up();
+    traffic[0] <= 1'b1;
+    traffic[1] <= 1'b1;
+    wait_width(WIDTH_X8, 100, "link-up at x8");
+
+    // Repeats of end 0 leave faster than an acknowledge returns
+    cfg[0].width_timeout = 16'd20;
+    write_target(0, WIDTH_X4);
+    start = cycle;
+    while (n_sent_pmsg[0][PMSG_REQ1_X4] < 2) begin
+      tick();
+      if (cycle - start > WIDTH_TIMEOUT) fail("end 0 did not repeat REQ1_X4");
+    end
+    write_target(0, WIDTH_X8);
+
+    // End 1 asks for x2 once end 0 sends its held x8
+    while (n_req(0, WIDTH_X8) == 0) begin
+      tick();
+      if (cycle - start > 4 * WIDTH_TIMEOUT) fail("held x8 not requested");
+    end
+    write_target(1, WIDTH_X2);
+    while (n_ack(0, WIDTH_X2) == 0) begin
+      tick();
+      if (cycle - start > 6 * WIDTH_TIMEOUT) fail("REQ1_X2 of end 1 not answered");
+    end
+    if (n_sent_pmsg[1][PMSG_ACK1_X4] < 2) fail("no repeated ACK1_X4 from end 1");
+
+    // x4 again from end 0 while acknowledges of the late repeats are in flight
+    write_target(0, WIDTH_X4);
+    request_at = cycle;
+    while (tx_width_set[0] != WIDTH_X4) begin
+      tick();
+      if (cycle - start > 12 * WIDTH_TIMEOUT) fail("x4 after the crossing not reached");
+    end
+    ack_x4_at = last_pmsg_at[1][PMSG_ACK_X4];
+    if (last_pmsg_at[1][PMSG_ACK1_X4] > ack_x4_at) ack_x4_at = last_pmsg_at[1][PMSG_ACK1_X4];
+    if (ack_x4_at < request_at + CHANNEL_DELAY)
+      fail("end 0 switched to x4 on an acknowledge sent before its request arrived");
+    wait_width(WIDTH_X4, 4 * WIDTH_TIMEOUT, "x4 after the stale acknowledge");
+    check_lanes(WIDTH_X4);
+  endtask
+
   // STATUS of end 0 read over APB, back to back from the read after a CTRL write. WIDTH_BUSY
   // must be set in every read until the written width is in force, and clear from then on.
   localparam logic [11:0] A_CTRL = 12'h004;
@@ -1716,6 +1763,7 @@ module tb_pwr_mgr;
       "pwr_tag_dropped_unsent":               test_tag_dropped_unsent();
       "pwr_tag_sweep":                        test_tag_sweep();
       "pwr_tag_lost_dropped":                 test_tag_lost_dropped();
+      "pwr_tag_stale_reack":                  test_tag_stale_reack();
       "pwr_retrain":                          test_retrain();
       "pwr_standby":                          test_standby();
       "pwr_standby_race":                     test_standby_race();
