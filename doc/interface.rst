@@ -660,8 +660,7 @@ peer sees the new width even on an idle link.
 An end holds at most one outstanding request. Each new request carries a tag
 bit that toggles from the end's previous request sent (the first after
 link-up carries tag 0), and a repeat carries the same tag. A request counts as
-sent once the flit that carries it has started, even if the end drops it
-later, and a request dropped before then leaves the tag unchanged. An acknowledge carries the
+sent once the flit that carries it has started. An acknowledge carries the
 width and tag of the request it answers, and it completes the outstanding
 request only when both match. Any other acknowledge is ignored.
 
@@ -671,18 +670,22 @@ again and changes nothing else. The end neither switches its transmitter again
 nor drops its own request.
 
 When both ends request different widths at once, the narrower wins. An end
-that receives a new request narrower than its own outstanding one drops its
-own and answers. An end that receives a new request wider than its own
-outstanding one ignores it and forgets the tag of the request it answered last,
-so that the peer's next request is never taken for a repeat. Two requests for
-the same width are both acknowledged. A request dropped after its flit has
-started still leaves, and the lanes of its width may already be disabled. The
-peer ignores it, because its own narrower request is outstanding.
+that receives a new request narrower than its own outstanding one answers it.
+If its own request has already been offered for transmission, it stays
+outstanding with the same tag, takes the width of the winning request and is
+repeated until it is acknowledged. A request still waiting for the lanes of
+its first attempt is dropped instead and leaves the tag unchanged. An end that
+receives a new request wider than its own outstanding one ignores it and
+forgets the tag of the request it answered last. Two requests for the same
+width are both acknowledged. A request offered before it was retargeted can
+still leave at its old width, when the lanes of that width may already be
+disabled. The peer ignores it, because its own narrower request is
+outstanding.
 
 A write of ``CTRL.TARGET_WIDTH`` while a request is outstanding is held, and
 when the request completes a new request is sent if the held target differs
-from the width in force. A request dropped because a narrower one won discards
-a held write. A change requested during a retrain waits until the retrain
+from the width in force. A request that a narrower one retargets or drops
+discards a held write, and its completion starts no new request. A change requested during a retrain waits until the retrain
 ends. A change requested in standby takes effect after the next wake. A replay
 in progress does not delay a width change.
 
