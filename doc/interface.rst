@@ -509,7 +509,10 @@ An end that retrains sends the ``RETRAIN`` power message, then stops starting
 flits, waits until its transmitter is idle, passes its transmit direction
 through electrical idle (request, acknowledge, release, acknowledge dropped) so
 that the PHY re-locks, retransmits every unacknowledged flit in sequence order
-and restarts every replay count. The retransmissions of a retrain do not count
+and restarts every replay count. The first flit after the pass is the oldest
+unacknowledged flit, also when NAKs were pending or an earlier retrain replay
+was cut short, and no new payload flit starts before every unacknowledged
+flit has been retransmitted. The retransmissions of a retrain do not count
 against their flits. An end that receives ``RETRAIN`` while up and
 not already retraining retrains its own transmitter in the same way without
 sending ``RETRAIN``. Each retrain counts the ``RETRAIN`` event and raises the
@@ -603,7 +606,10 @@ before the reset drain before anything can bring the end up. The quiet time
 must exceed the worst-case round trip (default 512 cycles).
 
 An init flit carries a seen bit, set once an init flit from the peer has
-arrived (outside QUIET), and an up bit, set once the sender is up. In INIT, an
+arrived (outside QUIET), and an up bit, set once the sender is up. Every init
+flit, periodic or an answer, is built after the event that asks for it, so a
+flit already in flight never stands in for an answer. The init timer asks for
+init flits only in QUIET and INIT. In INIT, an
 end goes up when it receives an init flit with the seen bit set, and it
 answers that flit with one init flit of its own when the flit's up bit is
 clear. An end that is up answers an init flit that has the seen bit set and the
@@ -1305,7 +1311,14 @@ direction of the data.
        width, init flit request with its seen and up bits, the expiries of the
        replay, ACK-bound, NAK and credit timers, and the coalescing hold, all
        from registers. The transmit hold follows the electrical-idle
-       acknowledge one cycle late.
+       acknowledge one cycle late. The init flit request is one pulse per
+       request. The retry controller keeps it until it starts an init flit,
+       which carries the seen and up bits of its start cycle, so one init flit
+       serves every request raised up to its start. A request raised while
+       the link is down is dropped at a link-up that brings no request. In the
+       pulse cycle of the retrain replay and the cycle after it only an init
+       flit may start, so that the first flit of the replay is picked from
+       the full set of unacknowledged flits.
    * - ``pyl_link``
      - ``pyl_pwr_mgr``
      - The encoder's clock enable and the valid of the beat at the transmit
