@@ -60,7 +60,9 @@ Each end runs the QUIET, INIT and UP states and the width negotiation of the
 Poissy-LL Interface Specification (sections 8.1 to 8.4). Init flits carry the
 seen and up bits. Payload and control flits are one kind that carries a power
 message (none, width request, width acknowledge). Either end can be reset once
-in any state, and the target width can be written twice in all, at any time.
+in any state, and the target width can be written three times in a run
+without a reset and twice in a run with one, at any time. Each new request
+carries an id that only the checks read.
 
 QUIET ends only when no flit is left that was sent before the reset, or sent by
 the peer while this end's pre-reset flits were on their way to it, or sent in
@@ -109,6 +111,10 @@ The properties checked are listed below.
        peer session it paired with. When both ends are up, each has paired
        with the other's current session.
    * - init
+     - Repeats
+     - A request taken for a repeat is the one this end answered last, and an
+       acknowledge that completes a request was sent for it
+   * - init
      - Width agreement
      - When both ends are up with no request, no acknowledge due and nothing in
        flight, both transmit at one width
@@ -146,9 +152,9 @@ while other jobs loaded it (load average 13 to 20).
      - 3,732,136
      - 189 to 205 s
    * - init
-     - 1 reset, 2 width writes, channel depth 2
-     - 2,176,789
-     - 70 to 78 s
+     - 1 reset and 2 width writes, or 3 width writes, channel depth 2
+     - 8,431,695
+     - 212 s (2 threads)
 
 Two runs of ``make model`` took 4 min 41 s and 5 min 5 s in all. About half of
 each run is the liveness pass. The replay model does not wrap a sequence number
@@ -171,6 +177,8 @@ The models leave out the items below, which are covered by simulation.
 - The four unanswered ``CREDIT_REQ`` that trigger a retrain.
 - Retrain, standby and wake, lane enables and PHY ready, and sequence and
   credit state, in the init model. Replay and bring-up are checked separately.
+- Three width writes in a run with a reset, which take the init model past the
+  time limit.
 - Channels longer than two flits each way. The 200 ns round trip of the
   Poissy-LL requirements holds 17 flits at x8.
 
@@ -213,9 +221,15 @@ showed to be necessary. They are written as specification rules.
 11. An end holds at most one width request. A write of ``CTRL.TARGET_WIDTH``
     while a request is outstanding is held, and when the request completes a
     new request is sent if the target differs from the width in force. A
-    request dropped because a narrower one won discards a held write.
-12. Each width request carries a tag bit that toggles with each new request,
-    and a repeat after the width timeout carries the same tag. The
+    request that a narrower one retargets or drops discards a held write, and
+    its completion starts no new request. A request that meets an answer in
+    progress is ignored.
+12. Each width request carries a tag bit that toggles from the end's previous
+    request sent, and a repeat after the width timeout carries the same tag.
+    A request that has been offered for transmission and meets a narrower
+    crossing request stays outstanding with its tag and takes the winning
+    width. Only a first attempt still waiting for its lanes is dropped. An end
+    that ignores a wider request forgets the tag it answered last. The
     acknowledge carries the width and tag of the request it answers. An end
     that receives a request with the tag of the request it answered last
     acknowledges it again and changes nothing else: it neither switches its
@@ -288,6 +302,21 @@ case with the quiet time removed.
        repeat still in flight when A, now at x2, requests x4
      - A acknowledges the repeat again without dropping its own request. B
        answers ``ACK_X4``. Both transmitters end at x4
+   * - Lost request, then dropped
+     - ``unit/pwr_mgr/pwr_tag_lost_dropped``
+     - A at x2 after a request answered by B. A requests x8, the flit that
+       carries it is lost, and B's narrower x4 request crosses it. A then
+       requests x8 again
+     - A answers ``ACK_X4`` and keeps its request outstanding as x4 with its
+       tag. The later x8 request carries a new tag, B takes it as new, and
+       both transmitters end at x8 with matching lane enables
+   * - Stale acknowledge of a repeat
+     - ``unit/pwr_mgr/pwr_tag_stale_reack``
+     - A's width timeout is short, so its repeats leave before the first
+       acknowledge returns. B re-acknowledges a late repeat after sending its
+       own narrower request, and A's next requests cross B's again
+     - No acknowledge sent before a request arrived completes that request.
+       Both transmitters end at one width with matching lane enables
    * - Old-session init answer
      - ``peer/old_session_init``
      - A sends an init flit with seen set and up clear, then is reset. B
