@@ -375,6 +375,48 @@ reference peer, the scoreboard or the channel model.
      - ``top/fec_exact``
      - Eight flits with two errors in codeword 1, each discarded and counted as
        ``FEC_UNCORR`` or ``CRC_FAIL`` and recovered by replay
+   * - An init request that meets the sent report of an init flit, or is
+       raised while an init flit is between its start and its report
+     - ``top/init_both_reset``, ``top/init_peer_reset``,
+       ``unit/pwr_mgr/pwr_init_overlap``, ``unit/retry/retry_init_overlap``
+     - Resets of both ends at 393 timing points (PHY acknowledge 1 to 3
+       cycles, wake times 60 to 190 and 20 to 60) and of one end at 186
+       points (init period 140 to 200). Init flits of an end in QUIET or INIT
+       are at most one init period plus 16 cycles apart at the PHY, every init
+       flit with seen set and up clear is answered by one built after it, and
+       the link comes up. In the unit benches the sent reports are delayed so
+       that they meet timer expiries and verdicts, and requests are pulsed at
+       every offset of an init flit's start and report.
+   * - A width request dropped before it left, lost on the wire, or crossed by
+       a stale acknowledge
+     - ``top/width_tag_widen``, ``top/width_tag_narrow``,
+       ``unit/pwr_mgr/pwr_tag_dropped_unsent``, ``unit/pwr_mgr/pwr_tag_sweep``,
+       ``unit/pwr_mgr/pwr_tag_lost_dropped``, ``unit/pwr_mgr/pwr_tag_stale_reack``
+     - Under traffic both ways, A's request waits 400 cycles for lane ready
+       while B's narrower request crosses it at 0 to 380 cycles, or B narrows
+       while A's request is 0 to 79 cycles behind. Each request's tag follows
+       the toggle rule at the PHY, a later request of A brings both ends to
+       its width with matching lane enables, and traffic drains once and in
+       order. The unit runs add a lost request and a late repeat whose second
+       acknowledge must not complete a later request.
+   * - The first flit after a retrain pass
+     - ``peer/retrain_order``, ``peer/peer_retrain_order``,
+       ``peer/nested_retrain_order``, ``unit/retry/retry_retrain_first``
+     - Retrains with NAKs of newer flits pending, on the peer's ``RETRAIN``
+       with 1, 9 and 24 flits unacknowledged, and again halfway through a
+       retrain replay (``REPLAY_TIMEOUT`` 24). After each pass the oldest
+       unacknowledged flit goes first, then every unacknowledged flit in
+       order, and a new flit only once the replay is acknowledged. Every
+       ``dv/unit/retry`` run checks the first flit after each pass.
+   * - A NAK sent in the cycle before or of the NAK timer's expiry, or marked
+       late
+     - ``peer/nak_timeout_sweep``, ``unit/rx_tracker/trk_nak_race``
+     - A flit lost with its first retransmission and three newer flits lost
+       once, at ``NAK_TIMEOUT`` 176 to 200, then bursts of losses one or two
+       flits apart at 32 to 96. No flit is NAKed again earlier than the NAK
+       timeout after the header that carried its last NAK. The unit run places
+       NAK reports in the cycle before and of the expiry, on time and marked
+       late with no NAK presented.
 
 5 Other checks
 ==============
@@ -913,6 +955,22 @@ The tests are listed below. Each is one line of ``dv/tl/tests.txt``.
      - A slow 64-beat posted burst cut by ``CTRL.ENABLE`` cleared, the end
        left disabled. The burst and later writes are answered within 4,000
        cycles
+   * - ``latency_shapes_tx``
+     - The bounds of section 7.5 that end at ``tx_axis`` over reads and posted
+       and non-posted writes of 1 to 32 beats, sizes 2 to 6, full and sparse
+       strobes, and their completions, each on an idle pair. A write's data
+       is taken as present when every W beat of its first chunk was taken by
+       its AW handshake
+   * - ``latency_shapes_rx``
+     - The bounds of section 7.5 that start at ``rx_axis`` over the same
+       shapes, every completion of a read measured after R has returned the
+       earlier beats
+   * - ``np_split_malformed``
+     - A malformed NP_RD lands between the two chunks of the first, third or
+       last transaction of a 64-beat non-posted INCR write, so the far end
+       drops that transaction. The burst is answered ``SLVERR`` between
+       ``CPL_TIMEOUT`` and 2 x ``CPL_TIMEOUT`` + 16 cycles, and later
+       non-posted writes of the same and other IDs are answered ``OKAY``
 
 7.4 Corner cases
 ----------------
@@ -943,6 +1001,14 @@ The corner cases covered are listed below.
      - ``producer_consumer``
    * - Write buffer with a later device write of the same ID
      - ``t4_write_buffer_order``
+   * - Multi-beat message offered to an idle transmitter, and under
+       ``tx_axis`` backpressure
+     - ``unit/tl_tx/latency_multi_beat``, ``unit/tl_tx/backpressure_multi_beat``
+   * - Completions of one ID out of issue order, lost, or timed out inside a
+       split burst
+     - ``unit/tl_req/cpl_reorder``, ``unit/tl_req/cpl_lost``,
+       ``unit/tl_req/split_write_lost``, ``unit/tl_req/split_read_lost``,
+       ``np_split_malformed``
 
 7.5 Bench rules taken from the specification
 --------------------------------------------
