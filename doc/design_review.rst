@@ -202,6 +202,22 @@ They changed the width negotiation of the Poissy-LL architecture, section 6
      - High
      - An end that ignores a wider request forgets the tag it answered last.
      - ``unit/pwr_mgr/pwr_tag_after_ignore``
+   * - 20a
+     - A request dropped for a narrower crossing request after it left, or
+       lost on the wire before it was dropped, leaves the end's next request
+       with the tag the peer answered last, so the peer takes it for a repeat
+       and one direction runs on lanes the other end has turned off. A
+       re-acknowledged late repeat can also complete a later request of the
+       same width and tag.
+     - High
+     - The tag toggles from the last request sent. A request offered for
+       transmission that meets a narrower crossing request stays outstanding
+       with its tag and takes the winning width, and only a first attempt
+       still waiting for its lanes is dropped (section 8.4). The model gained
+       request ids that only its checks read.
+     - ``unit/pwr_mgr/pwr_tag_lost_dropped``,
+       ``unit/pwr_mgr/pwr_tag_stale_reack``, ``top/width_tag_widen``,
+       ``top/width_tag_narrow``, ``model/init.m``
 
 Two later changes were reviewed the same way: the wake rule, under which an
 APB access no longer wakes the link, and registered unit boundaries, under
