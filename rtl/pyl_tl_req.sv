@@ -130,7 +130,7 @@ module pyl_tl_req
   logic                           new_valid;
   arrive_t                        new_entry;
   logic                           new_take;
-  slot_t                          lead            [BEAT_SLOTS];
+  logic       [       DATA_W-1:0] lead;
 
   logic       [   CBUF_BANKS-1:0] cbuf_wr_en;
   logic       [   CBUF_ROW_W-1:0] cbuf_wr_row     [CBUF_BANKS];
@@ -371,9 +371,12 @@ module pyl_tl_req
       .new_valid_i   (new_valid),
       .new_i         (new_entry),
       .new_take_o    (new_take),
+      .up_valid_i    (up_valid),
+      .up_tag_i      (up_tag),
+      .up_beat_i     (up_beat),
       .up_nbeats_i   (up_nbeats),
       .up_stamp_i    (up_stamp),
-      .up_resp_i     (up_resp),
+      .up_lead_resp_i(up_resp[1:0]),
       .lead_i        (lead),
       .rs_tag_o      (rs_tag),
       .rs_info_i     (rs_info),

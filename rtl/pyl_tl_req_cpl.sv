@@ -24,18 +24,18 @@ module pyl_tl_req_cpl
     input  cbuf_addr_t       lk_base_i,
 
     // Tag updates
-    output logic                      ik_active_o,
-    output tag_t                      ik_tag_o,
-    output logic                      up_valid_o,
-    output tag_t                      up_tag_o,
-    output logic  [              3:0] up_beat_o,
-    output logic  [              4:0] up_nbeats_o,
-    output logic                      up_last_o,
-    output logic  [      STAMP_W-1:0] up_stamp_o,
-    output logic  [2*CHUNK_SLOTS-1:0] up_resp_o,
-    output logic                      late_last_o,
-    output tag_t                      late_tag_o,
-    output slot_t                     lead_o     [BEAT_SLOTS],
+    output logic                     ik_active_o,
+    output tag_t                     ik_tag_o,
+    output logic                     up_valid_o,
+    output tag_t                     up_tag_o,
+    output logic [              3:0] up_beat_o,
+    output logic [              4:0] up_nbeats_o,
+    output logic                     up_last_o,
+    output logic [      STAMP_W-1:0] up_stamp_o,
+    output logic [2*CHUNK_SLOTS-1:0] up_resp_o,
+    output logic                     late_last_o,
+    output tag_t                     late_tag_o,
+    output logic [       DATA_W-1:0] lead_o,
 
     // Completion buffer writes
     output logic  [CBUF_BANKS-1:0] wr_en_o,
@@ -284,14 +284,33 @@ module pyl_tl_req_cpl
   assign late_last_o = finish && !in_q.abort && ctx_take_d == TAKE_LATE && ctx_last_d;
   assign late_tag_o  = ctx_tag_d;
 
-  // First data slots of the message, for a first beat served without the
-  // buffer. They hold until the next message starts, which is no earlier than
-  // the cycle of the update.
+  // First beat of the message, placed on its lanes, for a beat served
+  // without the buffer. It holds until the next message starts, which is no
+  // earlier than the cycle of the update.
+  logic [       5:0] lead_lane;
+  logic [DATA_W-1:0] lead_d;
+
+  assign lead_lane = beat_lane(
+      lk_info_i.lane0, hdr.common.beat, lk_info_i.size, lk_info_i.wrap_mask
+  );
+
+  always_comb begin
+    logic [DATA_W-1:0] first_slots;
+    logic [DATA_W-1:0] rotated;
+    logic [STRB_W-1:0] window;
+    for (int s = 0; s < BEAT_SLOTS; s++) begin
+      first_slots[s*SLOT_W+:SLOT_W] = in_q.slots[s];
+    end
+    rotated = rotate_bytes(first_slots, lead_lane);
+    window  = beat_window(lead_lane, lk_info_i.size);
+    for (int b = 0; b < STRB_W; b++) begin
+      lead_d[b*8+:8] = window[b] ? rotated[b*8+:8] : 8'h00;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (sop_here) begin
-      for (int s = 0; s < BEAT_SLOTS; s++) begin
-        lead_o[s] <= in_q.slots[s];
-      end
+      lead_o <= lead_d;
     end
   end
 
@@ -311,8 +330,8 @@ module pyl_tl_req_cpl
 
   // Fields the intake does not check
   logic unused_fields;
-  assign unused_fields = ^{lk_info_i.lane0, lk_info_i.wrap_mask, lk_info_i.relaxed,
-                           lk_info_i.burst_last, hdr.reserved_hi, hdr.reserved_lo};
+  assign unused_fields = ^{lk_info_i.relaxed, lk_info_i.burst_last, hdr.reserved_hi,
+                           hdr.reserved_lo};
 
   assign busy_o = !ready_q || in_valid_q || ctx_active_q || unexpected_o || up_valid_o;
 

@@ -19,10 +19,13 @@ module pyl_tl_req_resp
     output logic    new_take_o,
 
     // Completion chunk being taken
-    input logic  [              4:0] up_nbeats_i,
-    input logic  [      STAMP_W-1:0] up_stamp_i,
-    input logic  [2*CHUNK_SLOTS-1:0] up_resp_i,
-    input slot_t                     lead_i     [BEAT_SLOTS],
+    input logic               up_valid_i,
+    input tag_t               up_tag_i,
+    input logic [        3:0] up_beat_i,
+    input logic [        4:0] up_nbeats_i,
+    input logic [STAMP_W-1:0] up_stamp_i,
+    input logic [        1:0] up_lead_resp_i,
+    input logic [ DATA_W-1:0] lead_i,
 
     // Tag queries and releases
     output tag_t                     rs_tag_o,
@@ -90,22 +93,26 @@ module pyl_tl_req_resp
 
   // A completion that arrives while nothing waits skips the arrival queue and
   // is served in its arrival cycle, with its first beat taken from the intake
-  // instead of the completion buffer.
+  // instead of the completion buffer. A later chunk of the read in service is
+  // served the same way when the read waits for exactly its first beat.
   logic                  fast;
+  logic                  next_chunk;
+  logic                  lead;
   logic                  serve_valid;
   arrive_t               serve;
   logic    [        7:0] serve_beat;
   logic    [        4:0] received;
   logic    [STAMP_W-1:0] stamp;
-  logic    [       31:0] resp_bits;
 
-  assign fast        = new_valid_i && arr_empty_i && !cur_valid_q;
+  assign fast = new_valid_i && arr_empty_i && !cur_valid_q;
+  assign next_chunk  = cur_valid_q && !cur_q.is_local && !cur_q.is_write && up_valid_i
+                    && up_tag_i == cur_q.tag && up_beat_i == beat_q[3:0];
+  assign lead = fast || next_chunk;
   assign serve_valid = cur_valid_q || fast;
-  assign serve       = cur_valid_q ? cur_q : new_i;
-  assign serve_beat  = cur_valid_q ? beat_q : '0;
-  assign received    = fast ? up_nbeats_i : rs_received_i;
-  assign stamp       = fast ? up_stamp_i : rs_stamp_i;
-  assign resp_bits   = fast ? 32'(up_resp_i) : rs_resp_i;
+  assign serve = cur_valid_q ? cur_q : new_i;
+  assign serve_beat = cur_valid_q ? beat_q : '0;
+  assign received = lead ? 5'(up_beat_i) + up_nbeats_i : rs_received_i;
+  assign stamp = lead ? up_stamp_i : rs_stamp_i;
 
   logic       is_read;
   logic [3:0] txn_beat;
@@ -144,14 +151,14 @@ module pyl_tl_req_resp
       fill_beat = !avail && rs_answered_i;
       last_beat = rs_info_i.is_write || txn_beat == rs_info_i.axlen;
       if (data_beat) begin
-        beat_resp = resp_bits[{txn_beat, 1'b0}+:2];
+        beat_resp = lead ? up_lead_resp_i : rs_resp_i[{txn_beat, 1'b0}+:2];
       end
     end
   end
 
   // Writes feed the B queue, reads the R pipeline or, served fast, R itself
   assign issue = serve_valid && (data_beat || fill_beat)
-               && (is_read ? (fast ? fast_ok : pipe_ok) : npb_room);
+               && (is_read ? (lead ? fast_ok : pipe_ok) : npb_room);
   assign finish = issue && last_beat;
 
   assign arr_ready_o = !cur_valid_q || finish;
@@ -236,7 +243,7 @@ module pyl_tl_req_resp
 
   always_comb begin
     for (int b = 0; b < CBUF_BANKS; b++) begin
-      rd_en_o[b]  = issue && is_read && data_beat && !fast;
+      rd_en_o[b]  = issue && is_read && data_beat && !lead;
       rd_row_o[b] = row_q[b];
     end
   end
@@ -257,7 +264,7 @@ module pyl_tl_req_resp
   assign pipe_move = pipe_valid_q && out_free;
   assign pipe_ok   = !pipe_valid_q || pipe_move;
   assign fast_ok   = !pipe_valid_q && out_free;
-  assign fast_move = fast && issue && is_read;
+  assign fast_move = lead && issue && is_read;
 
   always_comb begin
     pipe_d          = '0;
@@ -277,36 +284,27 @@ module pyl_tl_req_resp
 
   // Beat placement. The bank rotation and the lane shift are one byte
   // rotation, and the bytes outside the beat's container are cleared after
-  // it. A beat served fast starts at the first lead slot, so its rotation is
-  // 0. Both results are formed apart and picked last, because the fast pick
-  // settles late.
+  // it. The lead beat arrives already placed, and is picked last because
+  // the lead decision settles late.
   logic [DATA_W-1:0] buffer_data;
-  logic [DATA_W-1:0] lead_data;
   logic [DATA_W-1:0] placed_buffer;
-  logic [DATA_W-1:0] placed_fast;
   logic [       5:0] buffer_amount;
   logic [STRB_W-1:0] buffer_window;
-  logic [STRB_W-1:0] fast_window;
 
   always_comb begin
     for (int s = 0; s < BEAT_SLOTS; s++) begin
       buffer_data[s*SLOT_W+:SLOT_W] = rd_data_i[s];
-      lead_data[s*SLOT_W+:SLOT_W]   = lead_i[s];
     end
   end
 
   assign buffer_amount = pipe_q.lane - {pipe_q.rotate, 4'b0000};
   assign buffer_window = pipe_q.has_data ? beat_window(pipe_q.lane, pipe_q.size) : '0;
-  assign fast_window   = beat_window(rs_info_i.lane0, rs_info_i.size);
 
   always_comb begin
     logic [DATA_W-1:0] rotated;
-    logic [DATA_W-1:0] shifted;
     rotated = rotate_bytes(buffer_data, buffer_amount);
-    shifted = rotate_bytes(lead_data, rs_info_i.lane0);
     for (int b = 0; b < STRB_W; b++) begin
       placed_buffer[b*8+:8] = buffer_window[b] ? rotated[b*8+:8] : 8'h00;
-      placed_fast[b*8+:8]   = fast_window[b] ? shifted[b*8+:8] : 8'h00;
     end
   end
 
@@ -316,7 +314,7 @@ module pyl_tl_req_resp
       r_valid_q    <= 1'b0;
     end else begin
       if (pipe_ok) begin
-        pipe_valid_q <= issue && is_read && !fast;
+        pipe_valid_q <= issue && is_read && !lead;
       end
       if (out_free) begin
         r_valid_q <= pipe_valid_q || fast_move;
@@ -325,12 +323,12 @@ module pyl_tl_req_resp
   end
 
   always_ff @(posedge clk_i) begin
-    if (pipe_ok && issue && is_read && !fast) begin
+    if (pipe_ok && issue && is_read && !lead) begin
       pipe_q <= pipe_d;
     end
     if (pipe_move || fast_move) begin
       if (fast_move) begin
-        r_q <= '{id: pipe_d.id, data: placed_fast, resp: pipe_d.resp, last: pipe_d.last};
+        r_q <= '{id: pipe_d.id, data: lead_i, resp: pipe_d.resp, last: pipe_d.last};
       end else begin
         r_q <= '{id: pipe_q.id, data: placed_buffer, resp: pipe_q.resp, last: pipe_q.last};
       end
@@ -514,6 +512,8 @@ module pyl_tl_req_resp
       (issue && !is_read && !burst_end && acc_match == '0 && b_push_resp != RESP_OKAY) |-> acc_valid_q != '1)
   `PYL_ASSERT(a_fast_first_beat, fast |-> !rs_answered_i)
   `PYL_ASSERT(a_fast_alone, fast_move |-> !pipe_valid_q)
+  `PYL_ASSERT(a_lead_one, !(fast && next_chunk))
+  `PYL_ASSERT(a_next_chunk_waits, next_chunk |-> rs_received_i == 5'(beat_q[3:0]))
   `PYL_ASSERT(
       a_local_read_bound,
       (cur_valid_q && cur_q.is_local && !cur_q.is_write) |-> beat_q <= cur_q.local_answer.beats_m1)
@@ -521,6 +521,7 @@ module pyl_tl_req_resp
   `PYL_COVER(c_stamp_wait, cur_valid_q && !cur_q.is_local && avail && !wait_ok)
   `PYL_COVER(c_fill, issue && fill_beat && !serve.is_local)
   `PYL_COVER(c_fast_r, fast_move)
+  `PYL_COVER(c_next_chunk_r, fast_move && next_chunk)
   `PYL_COVER(c_direct_b, b_direct)
   `PYL_COVER(c_acc_open,
              issue && !is_read && !burst_end && acc_match == '0 && b_push_resp != RESP_OKAY)

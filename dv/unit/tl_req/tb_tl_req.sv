@@ -57,6 +57,7 @@ module tb_tl_req;
   int    cut_take_down;
   int    reorder;
   int    lose_count;
+  int    chunk_gap;
   int    errors;
 
   initial begin
@@ -91,6 +92,7 @@ module tb_tl_req;
     if (!$value$plusargs("cut_take_down=%d", cut_take_down)) cut_take_down = 0;
     if (!$value$plusargs("reorder=%d", reorder)) reorder = 0;
     if (!$value$plusargs("lose=%d", lose_count)) lose_count = 0;
+    if (!$value$plusargs("chunk_gap=%d", chunk_gap)) chunk_gap = 0;
     void'($urandom(seed));
     errors = 0;
   end
@@ -827,6 +829,7 @@ module tb_tl_req;
   slot_v cpl_msg[$];
   int    cpl_pos;
   longint cpl_eop_at;
+  longint cpl_eops[$];
   bit    cpl_abort;
   int    cpl_stamp;
   int    withheld_left;
@@ -910,7 +913,7 @@ module tb_tl_req;
       if (late) first = txns[ti].resp[15];
       left = txns[ti].axlen + 1 - first;
       cnt  = 1 + $urandom % ((left < bpc) ? left : bpc);
-      if (chance(50)) cnt = (left < bpc) ? left : bpc;
+      if (chance(50) || chunk_gap > 0) cnt = (left < bpc) ? left : bpc;
       h = make_header(
           cnt * spb,
           4'h9,
@@ -948,7 +951,7 @@ module tb_tl_req;
         far_q.delete(fi);
         tag_busy[tag] = 0;
       end else begin
-        far_q[fi].ready_at = cycle + $urandom % 8;
+        far_q[fi].ready_at = cycle + ((chunk_gap > 0) ? chunk_gap : $urandom % 8);
       end
     end
     cpl_stamp = stamp;
@@ -993,6 +996,7 @@ module tb_tl_req;
       if (cpl_valid && cpl_ready) begin
         if (cpl_beat.eop) begin
           cpl_eop_at = longint'(cycle);
+          cpl_eops.push_back(cpl_eop_at);
           cpl_msg.delete();
           cpl_pos = 0;
         end else begin
@@ -1079,6 +1083,7 @@ module tb_tl_req;
   int     np_closed  [$];
   longint r_valid_at;
   longint b_valid_at;
+  longint r_taken[$];
 
   always @(negedge clk) begin
     while (np_closed.size() > 0) np_open[np_closed.pop_front()]--;
@@ -1169,6 +1174,7 @@ module tb_tl_req;
           answered_bursts++;
         end
       end
+      if (r_valid && r_ready) r_taken.push_back(longint'(cycle));
       if (r_valid && r_valid_at < 0) r_valid_at = longint'(cycle);
       if (b_valid && b_valid_at < 0) b_valid_at = longint'(cycle);
       r_ready <= chance(r_ready_pct);
@@ -1316,6 +1322,77 @@ module tb_tl_req;
     // The receiver takes one of the four cycles allowed from rx_axis to RVALID
     if (lat_r > 3) fail($sformatf("completion to RVALID took %0d cycles", lat_r));
     if (lat_b > 3) fail($sformatf("completion to BVALID took %0d cycles", lat_b));
+  endtask
+
+  // ===========================================================================
+  // Directed: latency of two-beat chunks and of later read chunks
+  // ===========================================================================
+  // A write whose two W beats were taken before its AW. The transmitter takes
+  // two of the four cycles allowed from the AW to tx_axis.
+  task automatic pair_write_latency(int size, int cache, bit sparse);
+    int     bi;
+    longint first_at;
+    make_simple(1, 64'h5000, size, cache, sparse ? 64'h00ff_ffff_0fff_fff0 : '1);
+    bi = bursts.size() - 1;
+    bursts[bi].len = 1;
+    bursts[bi].data.push_back(bursts[bi].data[0] ^ {16{32'h3c3c_a5a5}});
+    bursts[bi].strb.push_back('1);
+    txns.delete(txns.size() - 1);
+    split_burst(bi);
+    void'(aw_todo.pop_back());
+    while (w_todo.size() > 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    p_first_at  = -1;
+    np_first_at = -1;
+    aw_todo.push_back(bi);
+    while (p_first_at < 0 && np_first_at < 0) @(posedge clk);
+    first_at = (p_first_at >= 0) ? p_first_at : np_first_at;
+    $display("MEASURE %s pair_aw_to_slot_cycles %0d size %0d cache %0d sparse %0d", test_name,
+             first_at - aw_taken_at, size, cache, sparse);
+    if (first_at - aw_taken_at > 2)
+      fail($sformatf("AW to first slot of a present two-beat chunk took %0d cycles, size %0d",
+                     first_at - aw_taken_at, size));
+    wait_drained(5000);
+  endtask
+
+  // A 16-beat read answered in full chunks far apart, so R has returned every
+  // earlier beat when each chunk arrives. The receiver takes one of the four
+  // cycles allowed from rx_axis to RVALID.
+  task automatic chunk_read_latency(int size);
+    int bpc = beats_per_chunk(size);
+    cpl_eops.delete();
+    r_taken.delete();
+    make_read(5, 64'h9000, 15, size);
+    wait_drained(5000);
+    if (cpl_eops.size() != (16 + bpc - 1) / bpc || r_taken.size() != 16) begin
+      fail($sformatf("%0d chunks and %0d R beats seen for a 16-beat read of size %0d",
+                     cpl_eops.size(), r_taken.size(), size));
+      return;
+    end
+    foreach (cpl_eops[k]) begin
+      automatic longint lat = r_taken[k*bpc] - cpl_eops[k];
+      $display("MEASURE %s chunk_to_rvalid_cycles %0d size %0d chunk %0d", test_name, lat, size,
+               k);
+      if (lat > 3)
+        fail($sformatf("chunk %0d of a read of size %0d to its first RVALID took %0d cycles", k,
+                       size, lat));
+    end
+  endtask
+
+  task automatic measure_chunk_latency();
+    np_ready_pct = 100;
+    p_ready_pct  = 100;
+    r_ready_pct  = 100;
+    b_ready_pct  = 100;
+    repeat (20) @(posedge clk);
+    pair_write_latency(6, 3, 0);
+    pair_write_latency(6, 2, 0);
+    pair_write_latency(6, 3, 1);
+    pair_write_latency(5, 3, 0);
+    pair_write_latency(5, 2, 1);
+    chunk_read_latency(6);
+    chunk_read_latency(2);
+    chunk_read_latency(5);
   endtask
 
   // ===========================================================================
@@ -1795,6 +1872,9 @@ module tb_tl_req;
                real'(p_slots) / real'(p_last_at - p_first_at + 1));
       if (real'(p_slots) / real'(p_last_at - p_first_at + 1) < 4.0)
         fail("posted write stream below 4 slots a cycle");
+    end else if (latency_mode == 2) begin
+      measure_chunk_latency();
+      wait_drained(20000);
     end else if (latency_mode != 0) begin
       measure_latency();
       wait_drained(20000);
