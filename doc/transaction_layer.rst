@@ -702,8 +702,8 @@ credits available and the other port ready.
 
    * - Path
      - Cycles, at most
-   * - AR handshake, AW handshake of a write whose data is present, or last W
-       beat of a one-beat write, to the first slot of its message at
+   * - AR handshake, or the later of the AW handshake and the last W beat of
+       the write's first chunk, to the first slot of its message at
        ``tx_axis``
      - 4
    * - Last slot of a request at ``rx_axis`` to ``AWVALID`` or ``ARVALID``
@@ -715,7 +715,9 @@ credits available and the other port ready.
        ``BVALID``
      - 4
 
-Reads are issued at one AR a cycle and R is taken at one beat a cycle. Over two
+The requester holds at most two W beats ahead of their AW, so the data of a
+write is present at its AW handshake only when its first chunk has one or two
+beats. Reads are issued at one AR a cycle and R is taken at one beat a cycle. Over two
 ``pyl_link`` instances at x8 with the 200 ns round trip, a one-way stream of
 128-byte posted writes, and separately of 128-byte reads, carries at least 45
 bytes a cycle. That is 85% of the 53.3 bytes a cycle that eight data slots in
