@@ -53,6 +53,7 @@ longint unsigned neg_req_done_at[2];
 longint unsigned neg_tag_errors[2];
 longint unsigned neg_rx_req_first[2];
 longint unsigned neg_rx_req_last[2];
+int unsigned     neg_rx_req_lanes[2];
 
 function automatic void neg_clear_end(int unsigned e);
   neg_armed[e]         = 1'b0;
@@ -94,6 +95,7 @@ initial begin
     neg_tag_errors[e]    = 0;
     neg_rx_req_first[e]  = 0;
     neg_rx_req_last[e]   = 0;
+    neg_rx_req_lanes[e]  = 0;
     neg_clear_end(e);
   end
 end
@@ -217,7 +219,8 @@ function automatic void neg_tx_header(int unsigned e, logic [47:0] hdr);
     return;
   end
 
-  // A new request toggles the tag, and only an outstanding request is repeated
+  // A new request toggles the tag, and only an outstanding request is repeated. A
+  // request retargeted by a narrower crossing request keeps its tag and takes that width.
   width = neg_req_width(hdr[39:36]);
   if (width == 0) return;
   tag = neg_code_tag(hdr[39:36]);
@@ -225,7 +228,8 @@ function automatic void neg_tx_header(int unsigned e, logic [47:0] hdr);
     neg_tag_errors[e]++;
     fail($sformatf("end %s: first width request after link-up (x%0d) carries tag 1", name,
                    width));
-  end else if (neg_req_valid[e] && tag == neg_req_tag[e] && width != neg_req_lanes[e]) begin
+  end else if (neg_req_valid[e] && tag == neg_req_tag[e] && width != neg_req_lanes[e] &&
+               !(width < neg_req_lanes[e] && width == neg_rx_req_lanes[e])) begin
     neg_tag_errors[e]++;
     fail($sformatf("end %s: request for x%0d carries tag %0d, the tag of its previous request for x%0d",
                    name, width, tag, neg_req_lanes[e]));
@@ -260,7 +264,8 @@ function automatic void neg_rx_header(int unsigned e, logic [47:0] hdr, longint 
   end
   if (neg_req_width(hdr[39:36]) != 0) begin
     if (neg_rx_req_first[e] == 0) neg_rx_req_first[e] = first;
-    neg_rx_req_last[e] = cycle;
+    neg_rx_req_last[e]  = cycle;
+    neg_rx_req_lanes[e] = neg_req_width(hdr[39:36]);
   end
   width = neg_ack_width(hdr[39:36]);
   if (width != 0 && neg_req_valid[e] && width == neg_req_lanes[e] &&
