@@ -253,6 +253,10 @@ module tb_tl_req;
   int     unexpected_sent;
   int     unexpected_seen;
   int     timeouts_seen;
+  int     slverr_seen;
+  int     decerr_seen;
+  int     slverr_cycles;
+  int     decerr_cycles;
 
   function automatic byte mem_byte(longint a);
     return byte'((a * 131) ^ (a >> 7) ^ 8'h5a);
@@ -1181,6 +1185,14 @@ module tb_tl_req;
       b_ready <= chance(b_ready_pct);
       if (events.unexpected) unexpected_seen++;
       if (events.timeout) timeouts_seen++;
+
+      // Error events, one per cycle with an error answer at R or B
+      if (events.slverr) slverr_seen++;
+      if (events.decerr) decerr_seen++;
+      if ((r_valid && r_ready && r.resp == 2'd2) || (b_valid && b_ready && b.resp == 2'd2))
+        slverr_cycles++;
+      if ((r_valid && r_ready && r.resp == 2'd3) || (b_valid && b_ready && b.resp == 2'd3))
+        decerr_cycles++;
     end
   end
 
@@ -1838,6 +1850,10 @@ module tb_tl_req;
     unexpected_sent = 0;
     last_stamp = 0;
     unexpected_seen = 0;
+    slverr_seen     = 0;
+    decerr_seen     = 0;
+    slverr_cycles   = 0;
+    decerr_cycles   = 0;
     timeouts_seen = 0;
     #1;
     cpl_timeout = (timeout_cycles > 0) ? TIMEOUT_W'(timeout_cycles) : DEF_CPL_TIMEOUT;
@@ -1951,6 +1967,10 @@ module tb_tl_req;
     // A session end answers lost completions before the timer does
     if (drops_done == 0 && timeouts_seen < lost_sent) begin
       fail($sformatf("%0d timeouts for %0d lost completions", timeouts_seen, lost_sent));
+    end
+    if (slverr_seen != slverr_cycles || decerr_seen != decerr_cycles) begin
+      fail($sformatf("%0d SLVERR and %0d DECERR events for %0d and %0d error answers",
+                     slverr_seen, decerr_seen, slverr_cycles, decerr_cycles));
     end
     if (tags_used != 0) fail($sformatf("%0d tags still used at the end", tags_used));
     if (busy) fail("unit still busy at the end");
