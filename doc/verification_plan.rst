@@ -589,6 +589,15 @@ keeps ``pready_o`` high between transfers and the register unit's clock
 enabled, neither of which the Poissy-LL Transaction Layer Specification
 constrains.
 
+The requester's answers per ID changed later, and the line of M33 (the
+accumulator term of the response unit's busy output) is gone. The row left
+the table and M65 was drawn for the requester with ``--per-unit 1``. M65 (a
+reset value of 1 on the ``DECERR`` event) survived its first run, and the
+requester bench now counts its ``SLVERR`` and ``DECERR`` events against the
+error answers at R and B, which kills it in ``read_256_full``. The draw gave a
+data line in place of the control line of M33, so the layer's rows are now 14
+control and 16 data faults.
+
 6 Known issues
 ==============
 
