@@ -136,13 +136,13 @@ The table below gives the latest result of every make target.
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang clean on the behavioural and the macro build, three waivers with reasons in `rtl/lint/waivers.vlt` |
 | `make elab` | yes | No latch besides the ten clock gates, no loop, no undriven or multiply driven net, no unit output reached from a unit input |
-| `make test` | yes | 309 runs pass, and `tl/p_burst_down` and `tl/rv_posted_cut_down` fail as listed known failures of the transaction layer |
+| `make test` | yes | 335 runs pass, and `tl/p_burst_down` and `tl/rv_posted_cut_down` fail as listed known failures of the transaction layer |
 | `make coverage` | yes | Link 99.6% line/block and 99.2% branch, transaction layer 99.7% and 99.5%, every cover point hit but two of the transaction layer, waived with their reasons |
 | `make formal` | yes | Unbounded at the reduced size, bounded at the shipped size (above) |
 | `make mutants` | yes | 55 of 60 killed, four proved equivalent, one (M53) waived on its reason |
-| `make model` | no | Both Murphi models passed when last run (3,732,136 and 2,176,789 states, Poissy-LL Model Check, section 3), and they have not changed since |
-| `make synth` | no | 169,609 cells, no failing path, no path through a unit (below) |
-| `make synth-tl` | no | Transaction layer: 378,252 cells, no failing path, no path through a unit |
+| `make model` | no | The init model passed after its width rules changed (8,431,695 states, 189 s). The replay and transaction-layer models passed when last run (Poissy-LL Model Check, sections 3 and 7.3) and have not changed since |
+| `make synth` | no | 169,411 cells, no failing path, no path through a unit (below) |
+| `make synth-tl` | no | Transaction layer: 392,614 cells, no failing path, no path through a unit |
 | `make pnr` | no | 9 of 11 units clean, 2 not finished (below) |
 | `make gatesim` | no | PASS, two netlist instances, 300 messages each way with a width change |
 
@@ -164,13 +164,15 @@ between units therefore rests on the driver's clock-to-output delay being
 larger than the skew between the two units in the assembled design.
 
 `make synth` (outside CI) synthesized the whole design for ASAP7 with the
-fakeram and fakeregfile macros: 169,609 cells, worst setup slack +743 ps and
-worst hold slack +75 ps at the slow corner (+828 ps and +28 ps at the fast
-corner) with the 3,000 ps clock, before placement. The worst setup path is the
-registered `link_up_o`, which is timed with the unit-to-unit output delay
-because the same register feeds the other units; the worst path inside a unit
-has +1,041 ps. Its report lists no timed
-path that enters and leaves one unit.
+fakeram and fakeregfile macros: 169,411 cells, worst setup slack +744.3 ps
+and worst hold slack +74.7 ps at the slow corner (+828.4 ps and +28.2 ps at
+the fast corner) with the 3,000 ps clock, before placement. The worst setup
+path is the registered `link_up_o`, which is timed with the unit-to-unit
+output delay because the same register feeds the other units. The lane
+enables of `pyl_pwr_mgr` are timed the same way in that unit's layout,
+because the same register drives `pyl_lane_tx`. The worst path inside a unit
+has +1,041.1 ps. Its report lists no timed path that enters and leaves one
+unit.
 
 The whole design is past 40,000 cells, so `make pnr` lays it out unit by unit
 with the stock OpenROAD flow, from the one `syn/config.mk` and SDC, each unit
@@ -189,17 +191,16 @@ setup and hold slack at the slow (WC) and fast (BC) corners.
 | `pyl_regs` | 10,806 | 0 | 3,100 | 682.5 | 33.0 | 800.7 | 17.5 | 0 | yes |
 | `pyl_rx_unpacker` | 21,063 | 0 | 14,599 | 522.9 | 61.8 | 746.4 | 22.6 | 0 | yes |
 | `pyl_tx_encoder` | 14,340 | 0 | 5,205 | 629.4 | 33.1 | 775.8 | 19.9 | 0 | yes |
-| `pyl_rx_tracker` | 21,783 | 16 | 21,226 | 194.7 | 56.8 | 541.3 | 21.9 | 0 | yes |
-| `pyl_retry` | 15,292 | 2 | 17,396 | 270.9 | 85.0 | 548.9 | 15.4 | 0 | yes |
+| `pyl_rx_tracker` | 20,959 | 16 | 21,289 | 228.6 | 63.3 | 546.0 | 22.0 | 0 | yes |
+| `pyl_retry` | 16,646 | 2 | 17,518 | 242.6 | 89.9 | 541.6 | 34.1 | 0 | yes |
 
 `pyl_lane_rx` and `pyl_lane_tx` were laid out before the 20 ps hold margin
 entered the config, and their hold slack is positive without it. The
 unpacker's core is sized by its 4,504 pins (15% utilization), because pin
-placement failed on a 40% and a 20% core. The retry controller routed clean
-at its fourth attempt, with 6 um macro halos, a placement density of 0.50 and
-40 ps of hold margin in timing repair. Its third attempt, with 20 ps, routed
-with no DRC violation but lost 21.5 ps of hold on one path in detailed routing
-(-1.5 ps at the fast corner).
+placement failed on a 40% and a 20% core. The retry controller is laid out
+with 6 um macro halos, a placement density of 0.50 and 40 ps of hold margin in
+timing repair, because with 20 ps detailed routing once took 21.5 ps of hold
+from one path (-1.5 ps at the fast corner).
 
 The units below are not clean. Two did not reach the end of detailed
 routing, which needs 8 to 14 GB each and one to three hours, and runs that
@@ -216,7 +217,7 @@ each was timed on its last finished stage with placement parasitics.
 `make synth` back to back in Icarus, with the ASAP7 cell models and the
 project's macro models, every flop starting at X. Every control output was
 known from reset on, and 300 messages each way at x8, with a change to x2 and
-back, were delivered and checked by the bench (2,292 cycles, PASS, 897 s). The
+back, were delivered and checked by the bench (2,292 cycles, PASS, 415 s). The
 run uses zero delays on the netlist before placement.
 
 ## Known issues
@@ -274,7 +275,9 @@ otherwise.
 - Posted writes answered at once, non-posted writes and reads answered from
   the far die, the ordering table of the specification enforced at the
   transmitter, the far manager port and the requester's response channels,
-  every write issued with one `AWID`
+  every write issued with one `AWID`, completions of one ID returned in issue
+  order, and a split burst answered once each of its transactions has
+  completed or timed out
 - P and NP credits with running-count updates, 64 tags and a 512-slot
   completion buffer reserved per transaction of at most 16 beats
 - Sessions with an init handshake, a quiet time after a reset of one end,
@@ -292,32 +295,30 @@ delay, except where the run is in `dv/tl`.
 | Figure | Target | Measured | Run |
 |---|---|---|---|
 | 128-byte posted writes, one direction | at least 45 bytes a cycle | 52.2 | `tl_sys/tput_write` |
-| 128-byte reads, one direction | at least 45 bytes a cycle | 48.0 | `tl_sys/tput_read` |
+| 128-byte reads, one direction | at least 45 bytes a cycle | 48.2 | `tl_sys/tput_read` |
 | AR or AW handshake to first slot at `tx_axis` | at most 4 cycles | 4 | `tl_sys/latency` |
 | Last request slot at `rx_axis` to `ARVALID` or `AWVALID` | at most 4 cycles | 3 | `tl_sys/latency` |
 | Last R beat to first completion slot at `tx_axis` | at most 4 cycles | 4 | `tl_sys/latency` |
 | Last completion slot at `rx_axis` to `RVALID` or `BVALID` | at most 4 cycles | 4 | `tl_sys/latency` |
-| Units but the registers gated after the last response or message | within 16 cycles | 0 to 2 | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
+| Units but the registers gated after the last response or message | within 16 cycles | 0 to 3 | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
 | Messages after the traffic stops | at most one credit update | 0 | `tl_sys/idle_standby` |
-| Link standby after the last response, end A and B | report | 283 to 363 and 293 to 318 cycles | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
+| Link standby after the last response, end A and B | report | 294 to 319 and 338 to 363 cycles | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
 | Mixed traffic both ways with byte errors, flit corruption, a width change and standby | no loss, duplicate, ordering violation or hang | none | `tl_sys/mixed_noisy` |
 
 `make synth-tl` (outside CI) synthesized the whole layer for ASAP7 with its
-RAM banks in fakeram and fakeregfile macros: 378,252 cells, worst setup slack
-+645.8 ps and worst hold slack +54.1 ps at the slow corner (+1,386.6 ps and
+RAM banks in fakeram and fakeregfile macros: 392,614 cells, worst setup slack
++693.1 ps and worst hold slack +54.1 ps at the slow corner (+1,399.4 ps and
 +0.4 ps at the fast corner) with the 3,000 ps clock, before placement. The
-worst path runs from `rx_axis_tvalid_i` into the receive P queue's RAM write
-data, and its report lists no timed path that enters and leaves one unit.
-The run came before the last changes to the receiver's session and parser
-(the quiet time after enabling, the count of data chunks outside a session)
-and to the requester's drop flag, which were not timed again.
+worst path runs from `rx_axis_tvalid_i` into the write enable of the receive
+P queue's RAM, and its report lists no timed path that enters and leaves one
+unit.
 
 `make elab` checks the layer as it checks the link. `make coverage` measures
 the layer's RTL from its own benches (99.7% of line points, 99.5% of branch
 points, every cover point hit but two that are waived with their reasons),
 `make formal` proves its requester FIFO,
 transmit credit counts and receive session rules (`formal/`), and
-`make mutants` runs its 30 rows (M33 to M64 of `dv/mutants.tsv`). `make model`
+`make mutants` runs its 30 rows (M34 to M65 of `dv/mutants.tsv`). `make model`
 runs its Murphi model (`model/tl.m`, outside CI).
 
 ### Known issues
