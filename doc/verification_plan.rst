@@ -667,12 +667,12 @@ Each open issue is listed below with its reason. The list is kept equal to
      - They leave out time, flit contents and the replay count, and the
        replay model runs near its five-minute limit on a loaded host.
    * - Transaction layer layout not run
-     - ``make synth-tl`` measured 378,252 cells, a worst setup slack of
-       +645.8 ps and a worst hold slack of +54.1 ps at the slow corner before
-       placement (+1,386.6 ps and +0.4 ps at the fast corner), with no path
+     - ``make synth-tl`` measured 392,614 cells, a worst setup slack of
+       +693.1 ps and a worst hold slack of +54.1 ps at the slow corner before
+       placement (+1,399.4 ps and +0.4 ps at the fast corner), with no path
        through a unit. Each of the layer's four large units is past 40,000
-       cells (the requester 119,796, the completer 106,137, the transmitter
-       79,782, the receiver 65,678), and their layouts were not run. The fast
+       cells (the requester 136,919, the completer 106,019, the transmitter
+       79,187, the receiver 63,630), and their layouts were not run. The fast
        corner's hold slack of +0.4 ps before placement leaves no margin, and
        timing repair in a layout is expected to add hold buffers
    * - Transaction layer Murphi model
@@ -681,6 +681,29 @@ Each open issue is listed below with its reason. The list is kept equal to
        no liveness pass, and without non-posted writes, the relaxed bit,
        multi-chunk writes and data credits (Poissy-LL Model Check, section 7).
        It does not model the ``P_HELD`` field of the init
+   * - Completion timer off
+     - With ``CPL_TIMEOUT`` 0 a lost completion holds its own burst and, as
+       completions of one ID are returned in issue order, every later answer
+       of that ID until the session ends
+   * - Two completion beats in one receive cycle
+     - The receive parser can put two beats of one completion into its FIFO
+       in one cycle when the completion's last beat at ``rx_axis`` also ends
+       the previous message. By reading of the RTL this adds one cycle to a
+       completion of 6 or 7 data slots, past the 4-cycle bound of the
+       specification, section 7.5. No run has shown it
+   * - Width crossing cost
+     - A request retargeted by a narrower crossing request is repeated at
+       the winning width, one more round trip per crossing. The stall of
+       ``top/width_cross`` stays within 128 cycles, and the crossing was not
+       measured separately
+   * - Figures the link specification does not give
+     - No bound is given from a received ``RETRAIN`` to the electrical-idle
+       request, for disabling a lane no longer used, or for a received width
+       request to take effect. The peer and top benches use their own
+       allowances (one window of flit times, 200 or 600 cycles, 16 cycles).
+       ``top/init_both_reset`` and ``top/init_peer_reset`` bound the answer
+       to an init flit by the 67-cycle channel round trip, not by the round
+       trip of section 8.2, and no run checks that figure
    * - Quiet time bound
      - The 1,024-cycle quiet time after a reset of one end assumes that a
        message and its answer cross the transport within that time. A link
