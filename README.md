@@ -105,8 +105,8 @@ two-instance bench with a 33 and 34 cycle channel delay.
 | Longest stall per width change, x8 to x2 and back | at most 128 cycles | 16 cycles | `top/width_change`, `top/width_change_replay` |
 | Backlogged slots per cycle at x8, x4, x2 | report (ceilings 3.75, 1.875, 0.9375) | 3.71, 1.87, 0.936 | `top/traffic_x8`, `top/traffic_x4`, `top/traffic_x2` |
 
-`make coverage` measured 99.6% of the RTL's line/block points (269 of 270) and
-99.2% of its branch points (506 of 510) over every test, after the exclusions
+`make coverage` measured 99.6% of the RTL's line/block points (271 of 272) and
+99.2% of its branch points (516 of 520) over every test, after the exclusions
 of `dv/coverage_waivers.txt`, with every cover point of the RTL hit.
 
 `make formal` proves the ordering, ownership, credit, window and NAK-bound
