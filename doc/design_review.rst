@@ -114,7 +114,8 @@ The findings are listed in the table below.
      - With "the narrower wins" the losing end kept repeating its request and
        the link could settle wide.
      - Low
-     - The end whose request lost drops it (section 8.4).
+     - The end whose request lost drops it, or takes the winning width for it
+       once it was offered (section 8.4).
      - ``top/width_cross``, ``unit/pwr_mgr/pwr_crossing``
    * - 13
      - A lost credit report is never repeated. With every flit acknowledged,
