@@ -753,11 +753,12 @@ Each open issue is listed below with its reason. The list is kept equal to
        open. Link drops without a reset and ``CTRL.ENABLE`` cuts are run
        only in ``dv/tl``
    * - CI time
-     - ``.ci/run`` took about 30 minutes to the end of ``make coverage`` on
-       the 8-core build host, with 84 minutes of processor time, and
-       ``make mutants`` and ``make formal`` took about 7 and 6 minutes more
-       when run after it. On a 2-core machine that is about an hour, above
-       the half-hour aim and inside the two-hour limit. The transaction
+     - ``.ci/run`` took 36 minutes on the 8-core build host while a layout,
+       ``make synth-tl`` and other tests ran beside it, and its processor
+       time was not measured. An earlier run on the same host took 84 minutes
+       of processor time to the end of ``make coverage``, so on a 2-core
+       machine it needs about an hour, above the half-hour aim and inside the
+       two-hour limit. The transaction
        layer's top-level benches are built without C++ optimization, which
        keeps their build to a few minutes
    * - Two AXI models in the layer's benches

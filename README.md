@@ -123,7 +123,7 @@ row (M03, a default value that the packer overwrites before every read) is
 listed in `dv/mutants_waived.txt`, and `make mutants` proves it equivalent to
 the original design with Yosys (`equiv_struct` and `equiv_induct`) instead of
 simulating it. The proof must pass within 300 s of processor time. The
-transaction layer's 30 rows (M33 to M64, without M38 and M50) give 26 killed
+transaction layer's 30 rows (M34 to M65, without M38 and M50) give 26 killed
 and three proved equivalent, one of them (M43, a reset value that is never
 read) by ABC's `dsec` from reset. The last row (M53) is waived on its written
 reason, because neither proof finishes on the completer.
