@@ -367,9 +367,8 @@ module pyl_pwr_mgr_width
               link_up_i && sent_req && sent_tag == sent_tag_q |-> sent_width <= sent_width_q)
   `PYL_ASSERT(a_offered_kept,
               link_up_i && outstanding && req_offered && !complete |=> outstanding || !link_up_i)
-  `PYL_ASSERT(a_retarget_narrower,
-              outstanding && $past(outstanding) && $changed(req_width_q)
-              |-> req_width_q < $past(req_width_q) && $stable(req_tag_q))
+  `PYL_ASSERT(a_retarget_narrower, outstanding && $past(outstanding) && $changed(req_width_q)
+                                   |-> req_width_q < $past(req_width_q) && $stable(req_tag_q))
   `PYL_COVER(c_crossing_narrower, drop_own)
   `PYL_COVER(c_retargeted, drop_own && req_offered)
   `PYL_COVER(c_crossing_wider, take_req && !repeat_req && wider_req)
