@@ -384,7 +384,10 @@ reference peer, the scoreboard or the channel model.
        points (init period 140 to 200). Init flits of an end in QUIET or INIT
        are at most one init period plus 16 cycles apart at the PHY, every init
        flit with seen set and up clear is answered by one built after it, and
-       the link comes up. In the unit benches the sent reports are delayed so
+       the link comes up, and an end that goes up on an answer does so within
+       the round trip of section 8.2 from the build of its init flit
+       (``init_round_trip_max``, 131 cycles against 132 in
+       ``top/init_peer_reset``). In the unit benches the sent reports are delayed so
        that they meet timer expiries and verdicts, and requests are pulsed at
        every offset of an init flit's start and report.
    * - A width request dropped before it left, lost on the wire, or crossed by
@@ -702,8 +705,8 @@ Each open issue is listed below with its reason. The list is kept equal to
        request to take effect. The peer and top benches use their own
        allowances (one window of flit times, 200 or 600 cycles, 16 cycles).
        ``top/init_both_reset`` and ``top/init_peer_reset`` bound the answer
-       to an init flit by the 67-cycle channel round trip, not by the round
-       trip of section 8.2, and no run checks that figure
+       to an init flit at the answering end by the 67-cycle channel round
+       trip
    * - Quiet time bound
      - The 1,024-cycle quiet time after a reset of one end assumes that a
        message and its answer cross the transport within that time. A link

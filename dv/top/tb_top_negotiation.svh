@@ -43,6 +43,8 @@ longint unsigned neg_answer_after[2];
 longint unsigned neg_answer_max[2];
 longint unsigned neg_answer_misses[2];
 logic            neg_link_up_q[2];
+longint unsigned neg_seen_sent_at[2];
+longint unsigned neg_trip_max[2];
 
 // Width requests and acknowledges
 bit              neg_req_valid[2];
@@ -62,6 +64,7 @@ function automatic void neg_clear_end(int unsigned e);
   neg_answer_due[e]    = 0;
   neg_req_valid[e]     = 1'b0;
   neg_req_done[e]      = 1'b0;
+  neg_seen_sent_at[e]  = 0;
 endfunction
 
 initial begin
@@ -87,6 +90,7 @@ initial begin
     neg_rx_init_end[e]   = 0;
     neg_answer_after[e]  = 0;
     neg_answer_max[e]    = 0;
+    neg_trip_max[e]      = 0;
     neg_answer_misses[e] = 0;
     neg_link_up_q[e]     = 1'b0;
     neg_req_lanes[e]     = 2;
@@ -204,6 +208,7 @@ function automatic void neg_tx_header(int unsigned e, logic [47:0] hdr);
   end
   if (hdr[1:0] == FLIT_INIT) begin
     neg_init_tx[e]++;
+    if (hdr[HDR_SEEN_BIT] && !hdr[HDR_UP_BIT] && link_up[e] !== 1'b1) neg_seen_sent_at[e] = cycle;
     if (neg_armed[e]) begin
       neg_note_gap(e);
       neg_init_ref[e]  = cycle;
@@ -297,6 +302,18 @@ always @(posedge clk) begin
     if (link_up[e] === 1'b1 && neg_link_up_q[e] !== 1'b1) begin
       neg_req_valid[e] = 1'b0;
       neg_req_done[e]  = 1'b0;
+
+      // Round trip of an answered init flit, from its build 3 cycles before the
+      // port: the channel delays plus 49 cycles, and one x2 flit time more
+      if (neg_rx_init_valid[e] && neg_rx_init_up[e] && neg_seen_sent_at[e] != 0) begin
+        longint unsigned trip;
+        trip = cycle - neg_seen_sent_at[e] + 3;
+        if (trip > neg_trip_max[e]) neg_trip_max[e] = trip;
+        if (trip > neg_round_trip() + 49 + X2_FLIT_CYCLES) begin
+          fail($sformatf("end %s: up %0d cycles after building its init flit, round trip %0d",
+                         end_name(e), trip, neg_round_trip() + 49 + X2_FLIT_CYCLES));
+        end
+      end
       if (neg_rx_init_valid[e] && neg_rx_init_seen[e] && !neg_rx_init_up[e]) begin
         neg_expect_answer(e, neg_rx_init_end[e]);
       end
@@ -427,6 +444,8 @@ task automatic neg_report();
     measure($sformatf("init_answer_max_end_%s", name), real'(neg_answer_max[e]),
             $sformatf("target <=%0d", neg_round_trip()));
     measure($sformatf("init_answer_misses_end_%s", name), real'(neg_answer_misses[e]), "target 0");
+    measure($sformatf("init_round_trip_max_end_%s", name), real'(neg_trip_max[e]),
+            $sformatf("target <=%0d", neg_round_trip() + 49 + X2_FLIT_CYCLES));
     measure($sformatf("width_tag_errors_end_%s", name), real'(neg_tag_errors[e]), "target 0");
   end
 endtask
