@@ -451,7 +451,9 @@ repeats it after every further credit timeout while the wait lasts. The
 receiver answers each ``CREDIT_REQ`` with a control flit within the ACK bound,
 so a lost credit report is recovered. After four ``CREDIT_REQ`` messages
 without any credit arriving, the sender retrains when the credit timeout
-expires again after the fourth (section 7.7).
+expires again after the fourth (section 7.7). A received credit takes effect,
+and counts as arrived, up to 8 cycles after the last cycle of its flit at the
+PHY receive port.
 
 7.4 NAK
 -------
