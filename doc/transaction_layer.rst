@@ -868,11 +868,16 @@ set from a session end while the receive queues still hold work of the old
 session or a stale transaction is outstanding at the manager port.
 
 While the session is down, new requests at the subordinate port are answered
-at once with ``SLVERR`` (read data 0) and nothing is sent. A burst accepted
-while the session is down is answered locally even if the session comes up
-before it reaches the head of the requester. A burst accepted while it is up
-is carried if the session is still up, or up again, when the burst reaches
-the head, and answered locally otherwise (section 8.2).
+with ``SLVERR`` (read data 0) and nothing is sent. A read is answered at once,
+and a write right after the earlier writes of its ID (section 5.2). When one of
+those is a posted burst whose last chunk still waits for room in the transmit P
+queue, the write's last W beat is taken only once that chunk is queued,
+possibly in the next session, and later writes of every ID wait behind it.
+This cannot deadlock, because the chunk waits for nothing but the P queue. A
+burst accepted while the session is down is answered locally even if the
+session comes up before it reaches the head of the requester. A burst accepted
+while it is up is carried if the session is still up, or up again, when the
+burst reaches the head, and answered locally otherwise (section 8.2).
 
 Requests and completions received while the session is down are dropped and
 counted as ``NO_SESSION``, and so are their data chunks, which then continue
@@ -910,7 +915,8 @@ Every error case and its answer are listed below.
    * - Case
      - Answer
    * - Request while the session is down
-     - ``SLVERR`` at once, nothing sent, ``SLVERR`` counted
+     - ``SLVERR``, nothing sent, ``SLVERR`` counted. A write is answered
+       after the earlier writes of its ID (section 8.3)
    * - Session end with non-posted transactions outstanding
      - Each answered ``SLVERR``. Read beats not yet returned carry ``SLVERR``
        and data 0, with ``RLAST`` on the burst's last beat

@@ -271,7 +271,9 @@ module pyl_tl_req_np
 
   assign np_valid_o = out_valid_q || wr_show;
   assign np_beat_o  = out_valid_q ? out_beat_q : wr_beat;
-  assign idle_o     = !np_valid_o;
+  // A dropped message of a tagged transaction is not idle either, because
+  // its tag joins the issue list only as the last beat leaves.
+  assign idle_o     = !np_valid_o && !(wr_valid_i && lock_tagged_q);
   assign busy_o     = out_valid_q || lock_q || drop_q || burst_open_q;
 
   // ===========================================================================

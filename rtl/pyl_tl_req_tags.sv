@@ -702,6 +702,22 @@ module pyl_tl_req_tags
   `PYL_ASSERT(a_parked_held, (parked_q & free_vec) == '0)
   `PYL_ASSERT(a_one_push, $onehot0({first_push, wake_push, retire_push}))
   `PYL_ASSERT_KNOWN(a_known_ctrl, {tag_avail_o, room_ok_o, arr_valid_o, busy_o})
+`ifndef SYNTHESIS
+  // Write tags taken and not yet listed, whose answers go ahead of any local
+  // write answer
+  logic [1:0] unlisted_wr_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unlisted_wr_q <= '0;
+    end else begin
+      unlisted_wr_q <= unlisted_wr_q + 2'(alloc_valid_i && alloc_info_i.is_write)
+                     - 2'(append_valid_i && info_q[append_tag_i].is_write);
+    end
+  end
+  `PYL_ASSERT(a_unlisted_wr_bound, unlisted_wr_q <= 2'd1)
+  `PYL_ASSERT(a_local_wr_behind_tags,
+              (arr_push && arr_entry.is_local && arr_entry.is_write) |-> unlisted_wr_q == '0)
+`endif
   `PYL_COVER(c_timeout, retire && session_up_i)
   `PYL_COVER(c_ended_retire, retire && session_up_i && ended_q[head_q])
   `PYL_COVER(c_tags_exhausted, !tag_avail_o)

@@ -307,6 +307,7 @@ module pyl_tl_req_wr
   logic       em_needs_pb;
   logic       em_ok;
   logic       local_end;
+  logic       posted_ahead;
   logic       last_txn;
 
   assign beat_here        = ctx_valid && w_head_valid;
@@ -331,7 +332,7 @@ module pyl_tl_req_wr
   assign em_ok            = cur_posted ? (!close_burst_end || pb_fifo_ready) : np_grant_i;
   assign local_end        = beat_here && cur_local && burst_end;
 
-  assign local_valid_o    = local_end;
+  assign local_valid_o    = local_end && !posted_ahead;
   assign local_o          = '{id: cur_ax.id, beats_m1: '0};
 
   // When the pair cannot load, the head still goes in alone
@@ -341,7 +342,7 @@ module pyl_tl_req_wr
     em_load   = 1'b0;
     if (beat_here) begin
       if (cur_local) begin
-        w_pop = !burst_end || local_ready_i;
+        w_pop = !burst_end || (local_ready_i && !posted_ahead);
       end else if (!close) begin
         w_pop     = 1'b1;
         w_pop_two = two_here;
@@ -616,6 +617,11 @@ module pyl_tl_req_wr
   // ===========================================================================
   logic [2:0] pb_count;
 
+  // A burst answered locally keeps its last beat while the emitter holds the
+  // last chunk of a posted burst of its ID. The posted answer enters its FIFO
+  // first, and the B channel serves that FIFO ahead of every other answer.
+  assign posted_ahead = em_valid_q && em_pb_q && em_id_q == cur_ax.id;
+
   pyl_tl_req_fifo #(
       .data_t(b_entry_t),
       .DEPTH (4)
@@ -646,10 +652,12 @@ module pyl_tl_req_wr
   `PYL_ASSERT(a_w_pop_two, w_pop_two |-> w_pop && w_next_valid)
   `PYL_ASSERT(a_pb_room, pb_push |-> pb_fifo_ready)
   `PYL_ASSERT(a_np_load_granted, (em_load && !cur_posted) |-> (np_offer_o && np_grant_i))
+  `PYL_ASSERT(a_posted_answer_first, (npb_done_i && em_valid_q && em_pb_q) |-> npb_id_i != em_id_q)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {aw_ready_o, w_ready_o, p_valid_o, np_valid_o, busy_o})
   `PYL_COVER(c_strobe_slot, em_load && need_strb)
   `PYL_COVER(c_split, w_pop && txn_end && !burst_end)
   `PYL_COVER(c_pair_load, em_load && w_pop_two)
   `PYL_COVER(c_pair_alone, two_here && close && w_pop && !w_pop_two)
+  `PYL_COVER(c_local_behind_posted, local_end && posted_ahead)
 
 endmodule

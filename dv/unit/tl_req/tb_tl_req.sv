@@ -724,6 +724,10 @@ module tb_tl_req;
   longint p_first_at;
   int     drops_done;
   int     p_slots;
+  int     p_msgs;
+  int     p_stop;
+  int     np_msgs;
+  int     np_stop;
   longint p_last_at;
   int     np_epoch;
   longint watch_lo;
@@ -767,6 +771,9 @@ module tb_tl_req;
         for (int s = 0; s < int'(p_beat.count); s++) p_acc.push_back(p_beat.slots[s]);
         if (p_beat.eop) begin
           msg_s m;
+          // The port stops after the message the test names
+          p_msgs++;
+          if (p_msgs == p_stop) p_ready_pct = 0;
           if (exp_p.size() == 0) fail("unexpected P message");
           else begin
             m = exp_p.pop_front();
@@ -809,6 +816,8 @@ module tb_tl_req;
         if (np_beat.sop) np_acc.push_back(np_beat.hdr);
         for (int s = 0; s < int'(np_beat.count); s++) np_acc.push_back(np_beat.slots[s]);
         if (np_beat.eop) begin
+          np_msgs++;
+          if (np_msgs == np_stop) np_ready_pct = 0;
           if (np_wr_txn >= 0 && np_acc[0][7:4] == 4'h6) fail("read between chunks of a write");
           if (np_epoch == np_ends && !np_void) take_np_message(np_acc);
           np_acc.delete();
@@ -1814,6 +1823,102 @@ module tb_tl_req;
     wait_drained(20000);
   endtask
 
+  // ===========================================================================
+  // Directed: writes answered locally behind earlier writes of their ID
+  // ===========================================================================
+  // A posted 16-beat write of ID 6 sends its first chunk, and then the P port
+  // stops, as a transmit P queue full of chunks kept for the next session
+  // does, so the last chunk waits in the requester. The session ends, and a
+  // bufferable write and a device write of ID 6 and a write of ID 7 are made
+  // while it is down. The session comes back with the P port still stopped,
+  // and only later does the port go on. B of ID 6 must keep AW order (section
+  // 5.2): OKAY for the posted write once its last chunk is queued (section
+  // 3.3), then SLVERR for each write made while down (section 8.3).
+  task automatic posted_held_down();
+    int posted_bi;
+    int buffered_bi;
+    int device_bi;
+    int other_bi;
+    p_ready_pct  = 100;
+    np_ready_pct = 100;
+    b_ready_pct  = 100;
+    repeat (10) @(posedge clk);
+    make_np(1, 6, 64'h90000, 15, 4);
+    bursts[$].cache = 3;
+    posted_bi = bursts.size() - 1;
+    p_stop = p_msgs + 1;
+    while (w_todo.size() > 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (!bursts[posted_bi].posted) fail("bufferable write of ID 6 not posted");
+    if (bursts[posted_bi].last_chunk_in) fail("last chunk queued with the P port stopped");
+    end_session();
+    repeat (5) @(posedge clk);
+
+    make_np(1, 6, 64'h91000, 3, 3);
+    bursts[$].cache = 3;
+    buffered_bi = bursts.size() - 1;
+    make_np(1, 6, 64'h92000, 0, 2);
+    device_bi = bursts.size() - 1;
+    make_np(1, 7, 64'h93000, 1, 4);
+    other_bi = bursts.size() - 1;
+    repeat (300) @(posedge clk);
+    session_up <= 1'b1;
+    repeat (100) @(posedge clk);
+    foreach (bursts[i]) begin
+      if (bursts[i].id == 6 && bursts[i].done)
+        fail($sformatf("B of ID 6 for burst %0d while the posted write's last chunk waits", i));
+    end
+
+    p_ready_pct = 100;
+    wait_drained(5000);
+    if (!bursts[buffered_bi].local_ans || !bursts[device_bi].local_ans
+        || !bursts[other_bi].local_ans)
+      fail("write made while the session is down was taken while it was up");
+    if (bursts[posted_bi].bresp != 0)
+      fail($sformatf("posted write answered %0d, expected OKAY", bursts[posted_bi].bresp));
+    if (bursts[buffered_bi].bresp != 2 || bursts[device_bi].bresp != 2
+        || bursts[other_bi].bresp != 2)
+      fail("write made while the session is down not answered SLVERR");
+  endtask
+
+  // A 32-beat non-posted write of ID 9 splits into two transactions of two
+  // messages each. The NP port stops with the first message of the second
+  // transaction on it, so that transaction holds a tag, and the session ends.
+  // A one-beat write of ID 9 is made while the session is down, its beat
+  // right behind the cut transaction's last one. The port goes on, the rest of
+  // the cut transaction passes the requester without being sent, and the
+  // one-beat write is answered locally. Both are answered SLVERR, the cut one
+  // first (sections 5.2 and 8.2).
+  task automatic cut_tag_then_local();
+    int cut_bi;
+    int late_bi;
+    hold_cpl     = 1;
+    np_ready_pct = 100;
+    b_ready_pct  = 100;
+    repeat (10) @(posedge clk);
+    np_stop = np_msgs + 2;
+    make_long(1, 9, 64'h40000, 31);
+    cut_bi = bursts.size() - 1;
+    while (!(np_valid && np_msgs == np_stop)) @(posedge clk);
+    repeat (10) @(posedge clk);
+    end_session();
+    repeat (5) @(posedge clk);
+
+    make_np(1, 9, 64'h41000, 0, 2);
+    late_bi = bursts.size() - 1;
+    repeat (20) @(posedge clk);
+    if (!bursts[late_bi].local_ans) fail("one-beat write not taken while the session is down");
+    np_ready_pct = 100;
+    wait_drained(5000);
+    for (int i = exp_npw.size() - 1; i >= 0; i--)
+      if (txns[exp_npw[i].txn].burst == cut_bi) exp_npw.delete(i);
+    if (bursts[cut_bi].bresp != 2)
+      fail($sformatf("cut write answered %0d, expected SLVERR", bursts[cut_bi].bresp));
+    if (bursts[late_bi].bresp != 2)
+      fail($sformatf("one-beat write answered %0d, expected SLVERR", bursts[late_bi].bresp));
+    if (tags_used != 0) fail($sformatf("%0d tags held after the cut", tags_used));
+  endtask
+
   initial begin
     rst_n = 1'b0;
     hold_cpl = 0;
@@ -1855,6 +1960,10 @@ module tb_tl_req;
     slverr_cycles   = 0;
     decerr_cycles   = 0;
     timeouts_seen = 0;
+    p_msgs = 0;
+    p_stop = -1;
+    np_msgs = 0;
+    np_stop = -1;
     #1;
     cpl_timeout = (timeout_cycles > 0) ? TIMEOUT_W'(timeout_cycles) : DEF_CPL_TIMEOUT;
     withheld_left = withhold_count;
@@ -1906,6 +2015,10 @@ module tb_tl_req;
       burst_cut();
     end else if (test_name == "unexpected_kinds") begin
       unexpected_kinds();
+    end else if (test_name == "posted_held_down") begin
+      posted_held_down();
+    end else if (test_name == "cut_tag_then_local") begin
+      cut_tag_then_local();
     end else begin
       for (int i = 0; i < long_reads; i++) make_burst(0, 1);
       for (int i = 0; i < n_writes || i < n_reads; i++) begin
