@@ -1084,7 +1084,8 @@ one place. The bench uses the readings below.
        writes of that ID open, and such writes are left out of the ordering
        checks
    * - Answer while the session is down (section 8.3)
-     - No bound is given for "at once", so the delay is reported and not
+     - No bound is given for a read's answer "at once" or for a write's wait
+       behind the earlier writes of its ID, so the delay is reported and not
        checked
 
 8 Transaction layer system bench
