@@ -689,11 +689,17 @@ Each open issue is listed below with its reason. The list is kept equal to
        completions of one ID are returned in issue order, every later answer
        of that ID until the session ends
    * - Two completion beats in one receive cycle
-     - The receive parser can put two beats of one completion into its FIFO
-       in one cycle when the completion's last beat at ``rx_axis`` also ends
-       the previous message. By reading of the RTL this adds one cycle to a
-       completion of 6 or 7 data slots, past the 4-cycle bound of the
-       specification, section 7.5. No run has shown it
+     - A read completion of 5 to 7 data slots whose last slot arrives in the
+       beat after its header's reaches ``RVALID`` 5 cycles after that slot,
+       past the 4-cycle bound of the specification, section 7.5. The runs
+       ``tl/latency_cpl_shapes`` and ``tl/latency_shapes_rx`` show it for
+       reads of 5 to 7 beats of 4 or 16 bytes and 3 beats of 32 bytes
+   * - Message starts ahead of a completion
+     - A completion whose header follows 1 to 3 other message starts in its
+       beat reaches ``RVALID`` or ``BVALID`` one cycle later per start, up
+       to 7 cycles, past the bound of the specification, section 7.5, which
+       does not exempt the parser's cycle per further start of section 6.3.
+       The run ``tl/latency_cpl_starts`` shows it
    * - Width crossing cost
      - A request retargeted by a narrower crossing request is repeated at
        the winning width, one more round trip per crossing. The stall of
@@ -798,7 +804,10 @@ The models are listed below.
        its output. A fall of ``link_up_i`` loses every slot in flight and
        ends a message cut in mid-delivery with an abort beat. It can also
        cut one message of a chosen type after its header, send an abort beat
-       between messages, and inject messages
+       between messages, and inject messages. It can keep every source beat
+       whole, and it can hold one message of chosen types until it is whole
+       and then deliver it at four slots a beat with its header at a chosen
+       slot, behind the slots that arrived before it
    * - ``pyl_tb_tl_mgr``
      - Issues AW, W and AR from queues filled by the tests, with W before,
        with or after its AW, and random R and B backpressure. It matches
@@ -999,14 +1008,26 @@ The tests are listed below. Each is one line of ``dv/tl/tests.txt``.
        its AW handshake
    * - ``latency_shapes_rx``
      - The bounds of section 7.5 that start at ``rx_axis`` over the same
-       shapes, every completion of a read measured after R has returned the
-       earlier beats
+       shapes and reads of 1 to 7 beats of 16 bytes, every completion of a
+       read measured after R has returned the earlier beats
    * - ``np_split_malformed``
      - A malformed NP_RD lands between the two chunks of the first, third or
        last transaction of a 64-beat non-posted INCR write, so the far end
        drops that transaction. The burst is answered ``SLVERR`` between
        ``CPL_TIMEOUT`` and 2 x ``CPL_TIMEOUT`` + 16 cycles, and later
        non-posted writes of the same and other IDs are answered ``OKAY``
+   * - ``latency_cpl_shapes``
+     - The two bounds of section 7.5 that start at ``rx_axis``, one burst at
+       a time on an idle pair with source beats kept: reads of 1 to 8 beats
+       of 4, 16 and 32 bytes and 1 to 4 of 64 bytes, posted and non-posted
+       writes of 1 to 8 beats of 16 bytes and 1 to 4 of 64 bytes, and
+       non-posted writes of 1 to 4 transactions. Each is repeated with the
+       completion's header at A, then the request's header at B, at slots 1
+       to 3 behind the tail of a five-slot message
+   * - ``latency_cpl_starts``
+     - The completion bound of section 7.5 over the same reads and
+       non-posted writes, with the completion's header at slots 1 to 3
+       behind one-slot messages, so its beat holds 2 to 4 message starts
 
 7.4 Corner cases
 ----------------
@@ -1062,6 +1083,10 @@ one place. The bench uses the readings below.
      - Counted in clock edges from the edge that samples the first event to
        the edge that samples the second. With four register stages a path
        measures 4
+   * - Start of a path at ``rx_axis`` (section 7.5)
+     - The handshake of the beat holding the last slot. Cycles that the
+       parser then takes for further message starts of that beat are
+       counted, because section 7.5 does not exempt them
    * - Last response before clock gating (section 13)
      - The last transfer on any port of the instance, the slot streams
        included, because credit updates follow the last AXI4 response

@@ -66,6 +66,8 @@ module pyl_tb_tl_monitor
   int unsigned rx_need;
   longint      tx_begin;
   longint      rx_begin;
+  int unsigned tx_slot;
+  int unsigned rx_slot;
 
   // Session as seen on the streams
   bit          sent;
@@ -510,6 +512,7 @@ module pyl_tb_tl_monitor
             tx_need  = tx_tdata_i[128*s+:4] + 1;
             tx_have  = 0;
             tx_begin = now();
+            tx_slot  = s;
             tx_start_at[SIDE][tx_tdata_i[128*s+4+:4]] = now();
             if (now() - reset_seen < QUIET_CYCLES - 1)
               tl_error($sformatf("%s: message type %0h sent %0d cycles after reset, within the quiet time of %0d", who(),
@@ -523,7 +526,7 @@ module pyl_tb_tl_monitor
           tx_have++;
           ends = (tx_have == tx_need);
           if (ends) begin
-            if (msg_log_on) tx_log[SIDE].push_back('{start: tx_begin, stop: now(), hdr: tx_msg[0]});
+            if (msg_log_on) tx_log[SIDE].push_back('{start: tx_begin, stop: now(), slot: tx_slot, hdr: tx_msg[0]});
             tx_message(tx_msg, tx_have);
             tx_need = 0;
           end
@@ -545,12 +548,13 @@ module pyl_tb_tl_monitor
               rx_need  = rx_tdata_i[128*s+:4] + 1;
               rx_have  = 0;
               rx_begin = now();
+              rx_slot  = s;
             end
             if (rx_need == 0) continue;
             rx_msg[rx_have] = rx_tdata_i[128*s+:128];
             rx_have++;
             if (rx_have == rx_need) begin
-              if (msg_log_on) rx_log[SIDE].push_back('{start: rx_begin, stop: now(), hdr: rx_msg[0]});
+              if (msg_log_on) rx_log[SIDE].push_back('{start: rx_begin, stop: now(), slot: rx_slot, hdr: rx_msg[0]});
               rx_message(rx_msg, rx_have);
               rx_need = 0;
             end

@@ -192,6 +192,12 @@ package pyl_tb_tl_pkg;
   logic [127:0]    stream_inject[SIDES][$];
   longint unsigned stream_slots_out[SIDES];
 
+  // Source beats kept whole, and one message of the chosen types held until
+  // it is whole, then placed with its header at slot stream_align
+  bit              stream_beats[SIDES];
+  int              stream_align[SIDES];
+  logic [15:0]     stream_align_types[SIDES];
+
   // A message slipped in right after a chosen message, with its header type and ID
   int              stream_after_type[SIDES];
   int unsigned     stream_after_id[SIDES];
@@ -215,6 +221,7 @@ package pyl_tb_tl_pkg;
   typedef struct {
     longint       start;
     longint       stop;
+    int unsigned  slot;
     logic [127:0] hdr;
   } msg_log_t;
 
@@ -269,6 +276,9 @@ package pyl_tb_tl_pkg;
       stream_in_ready_pct[s]   = 100;
       stream_out_valid_pct[s]  = 100;
       stream_repack[s]         = 1'b0;
+      stream_beats[s]          = 1'b0;
+      stream_align[s]          = -1;
+      stream_align_types[s]    = '0;
       stream_cut_type[s]       = -1;
       stream_between_aborts[s] = 0;
       stream_after_type[s]     = -1;

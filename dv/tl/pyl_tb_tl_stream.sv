@@ -34,6 +34,7 @@ module pyl_tb_tl_stream
     bit           eom;
     bit           abort;
     bit           forced;
+    bit           brk;
     longint       due;
   } entry_t;
 
@@ -52,6 +53,8 @@ module pyl_tb_tl_stream
   bit          out_seeded;
   logic [3:0]  in_type;
   logic [15:0] in_id;
+  longint      pushes;
+  int unsigned plan[$];
 
   initial begin
     in_left    = 0;
@@ -62,6 +65,7 @@ module pyl_tb_tl_stream
     abort_due  = 1'b0;
     m_tvalid_o = 1'b0;
     s_tready_o = 1'b0;
+    pushes     = 0;
   end
 
   function automatic void push(logic [127:0] data, bit sop, bit eom, bit abort, bit forced);
@@ -71,8 +75,36 @@ module pyl_tb_tl_stream
     e.eom    = eom;
     e.abort  = abort;
     e.forced = forced;
+    e.brk    = 1'b0;
     e.due    = now() + stream_delay[DIR];
     line.push_back(e);
+    pushes++;
+  endfunction
+
+  // Beat sizes that put the header of the first whole message of the chosen
+  // types at slot stream_align, or as far as the slots ahead of it allow, and
+  // then carry that message at four slots a beat
+  function automatic void make_plan();
+    int head = -1;
+    int lead;
+    int first;
+    int length;
+    foreach (line[i]) begin
+      if (line[i].abort || line[i].due > now()) return;
+      if (line[i].sop && stream_align_types[DIR][line[i].data[7:4]]) begin
+        head = i;
+        break;
+      end
+    end
+    if (head < 0) return;
+    length = int'(line[head].data[3:0]) + 1;
+    if (line.size() < head + length || line[head+length-1].due > now()) return;
+    lead = stream_align[DIR] < head ? stream_align[DIR] : head;
+    for (int left = head - lead; left > 0; left -= 4) plan.push_back(left < 4 ? left : 4);
+    first = lead + length < 4 ? lead + length : 4;
+    plan.push_back(first);
+    for (int left = lead + length - first; left > 0; left -= 4) plan.push_back(left < 4 ? left : 4);
+    stream_align[DIR] = -1;
   endfunction
 
   // ===========================================================================
@@ -82,6 +114,7 @@ module pyl_tb_tl_stream
     logic [127:0] slot;
     bit           sop;
     bit           eom;
+    longint       pushed;
     if (!in_seeded) begin
       seed_process(32 + DIR);
       in_seeded = 1'b1;
@@ -96,6 +129,7 @@ module pyl_tb_tl_stream
       in_drop    = 1'b0;
     end else begin
       if (s_tvalid_i && s_tready_o) begin
+        pushed = pushes;
         for (int s = 0; s < 4; s++) begin
           if (!s_tkeep_i[16*s]) break;
           slot = s_tdata_i[128*s+:128];
@@ -140,6 +174,7 @@ module pyl_tb_tl_stream
             end
           end
         end
+        if (pushes != pushed) line[line.size()-1].brk = 1'b1;
       end else if (in_left == 0 && link_up_i) begin
 
         // Injected messages and aborts go between messages
@@ -147,6 +182,7 @@ module pyl_tb_tl_stream
           automatic int unsigned n = stream_inject[DIR][0][3:0] + 1;
           for (int unsigned i = 0; i < n && stream_inject[DIR].size() != 0; i++)
             push(stream_inject[DIR].pop_front(), i == 0, i == n - 1, 1'b0, 1'b0);
+          line[line.size()-1].brk = 1'b1;
         end else if (stream_between_aborts[DIR] != 0) begin
           stream_between_aborts[DIR]--;
           push('0, 1'b0, 1'b0, 1'b1, 1'b1);
@@ -165,6 +201,8 @@ module pyl_tb_tl_stream
     logic [511:0] data;
     logic [3:0]   marks;
     bit           last;
+    bit           planned;
+    bit           brk;
     if (!out_seeded) begin
       seed_process(48 + DIR);
       out_seeded = 1'b1;
@@ -181,6 +219,7 @@ module pyl_tb_tl_stream
       // Session drop: everything in flight is lost
       if (!link_up_i) begin
         line.delete();
+        plan.delete();
         if (out_open) abort_due = 1'b1;
         out_open = 1'b0;
       end
@@ -189,6 +228,7 @@ module pyl_tb_tl_stream
         // Skip to the next start after a receiver reset
         while (out_skip && line.size() != 0 && line[0].due <= now() && !line[0].sop) void'(line.pop_front());
         if (out_skip && line.size() != 0 && line[0].sop) out_skip = 1'b0;
+        if (plan.size() == 0 && stream_align[DIR] >= 0) make_plan();
 
         if (abort_due) begin
           abort_due  = 1'b0;
@@ -211,20 +251,25 @@ module pyl_tb_tl_stream
           end
           out_open = 1'b0;
           void'(line.pop_front());
+        end else if (stream_align[DIR] >= 0) begin
+          m_tvalid_o <= 1'b0;
         end else if (!out_skip && line.size() != 0 && line[0].due <= now() &&
-                     $urandom_range(99) < stream_out_valid_pct[DIR]) begin
-          limit = stream_repack[DIR] ? $urandom_range(4, 1) : 4;
-          count = 0;
-          data  = '0;
-          marks = '0;
-          last  = 1'b0;
+                     (plan.size() != 0 || $urandom_range(99) < stream_out_valid_pct[DIR])) begin
+          planned = plan.size() != 0;
+          limit   = planned ? plan.pop_front() : stream_repack[DIR] ? $urandom_range(4, 1) : 4;
+          count   = 0;
+          data    = '0;
+          marks   = '0;
+          last    = 1'b0;
           while (count < limit && line.size() != 0 && line[0].due <= now() && !line[0].abort) begin
             data[128*count+:128] = line[0].data;
             marks[count]         = line[0].sop;
             last                 = line[0].eom;
             out_open             = !line[0].eom;
+            brk                  = line[0].brk;
             void'(line.pop_front());
             count++;
+            if (brk && stream_beats[DIR] && !planned) break;
           end
           m_tdata_o  <= data;
           m_tkeep_o  <= {{16{count > 3}}, {16{count > 2}}, {16{count > 1}}, {16{count > 0}}};

@@ -1726,6 +1726,8 @@
       "latency_shapes_tx", "latency_shapes_rx":
         test_latency_shapes(test_name == "latency_shapes_rx");
       "np_split_malformed":   test_np_split_malformed();
+      "latency_cpl_shapes", "latency_cpl_starts":
+        test_latency_cpl_shapes(test_name == "latency_cpl_starts");
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $finish;
@@ -2243,14 +2245,18 @@
     longint      open_worst = 0;
     int unsigned open_count = 0;
     bit          waits_data;
-    int unsigned read_shapes[11][3] = '{'{6, 0, 100}, '{6, 1, 100}, '{6, 3, 100}, '{6, 15, 100}, '{6, 15, 25},
+    int unsigned read_shapes[19][3] = '{'{6, 0, 100}, '{6, 1, 100}, '{6, 3, 100}, '{6, 15, 100}, '{6, 15, 25},
                                         '{2, 0, 100}, '{2, 7, 100}, '{2, 15, 25}, '{5, 3, 100}, '{4, 7, 100},
-                                        '{6, 31, 100}};
+                                        '{6, 31, 100}, '{4, 0, 100}, '{4, 1, 100}, '{4, 2, 100}, '{4, 3, 100},
+                                        '{4, 4, 100}, '{4, 5, 100}, '{4, 6, 100}, '{5, 2, 100}};
     int unsigned write_shapes[11][3] = '{'{6, 0, 0}, '{6, 0, 1}, '{2, 0, 0}, '{6, 1, 1}, '{6, 3, 1}, '{6, 15, 1},
                                          '{2, 3, 1}, '{2, 7, 1}, '{5, 1, 1}, '{5, 3, 1}, '{6, 31, 1}};
     start(400000);
     lat_rx_paths       = rx_paths;
     u_mgr_a.w_lead_pct = 100;
+
+    // Beats reach rx_axis as they left tx_axis
+    for (int s = 0; s < SIDES; s++) stream_beats[s] = 1'b1;
 
     // Far responses 40 cycles after the request, past the 24 cycles within
     // which the credit update for the request starts
@@ -2402,6 +2408,261 @@
                open_worst, open_count);
     mgr_w_first[SIDE_A]    = 1'b0;
     mem_rvalid_pct[SIDE_B] = 100;
+    for (int s = 0; s < SIDES; s++) stream_beats[s] = 1'b0;
+    wait_quiet(20000);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Latency from rx_axis over beat shapes and header slots
+  // ===========================================================================
+  // Placement of the header: as the source beats put it, or at slot 1 to 3
+  // of its beat for a completion at A or a request at B
+  localparam int unsigned PLACE_NONE = 0;
+  localparam int unsigned PLACE_CPL  = 1;
+  localparam int unsigned PLACE_REQ  = 2;
+
+  typedef struct {
+    bit          write;
+    bit          posted;
+    int unsigned size;
+    int unsigned len;
+  } beat_shape_t;
+
+  string       rx_path_names[2] = '{"cpl_rx_to_rvalid_bvalid", "req_rx_to_arvalid_awvalid"};
+  int unsigned rx_worst[2];
+  int unsigned rx_measured[2];
+  int unsigned rx_skipped[2];
+  logic [3:0]  rx_slots_seen[2];
+
+  function automatic string beat_shape_text(beat_shape_t shape, int unsigned place, int unsigned slot, bit starts);
+    string kind  = shape.write ? (shape.posted ? "posted write" : "non-posted write") : "read";
+    string where = "source beats kept";
+    string ahead = starts ? "one-slot messages" : "the tail of one message";
+    if (place == PLACE_CPL) where = $sformatf("completion header placed at slot %0d behind %s", slot, ahead);
+    if (place == PLACE_REQ) where = $sformatf("request header placed at slot %0d behind %s", slot, ahead);
+    return $sformatf("%s of %0d beats of %0d bytes, %s", kind, shape.len + 1, 1 << shape.size, where);
+  endfunction
+
+  // Path 0 ends at A's RVALID or BVALID, path 1 at B's ARVALID or AWVALID
+  function automatic void rx_judge(int unsigned path, string text, msg_log_t msg, longint valid_at);
+    longint latency = valid_at - msg.stop;
+    rx_measured[path]++;
+    rx_slots_seen[path][msg.slot] = 1'b1;
+    if (latency > rx_worst[path]) rx_worst[path] = latency;
+    if (latency > LATENCY_LIMIT || latency <= 0) begin
+      tl_error($sformatf("latency %s of %0d cycles, limit %0d: %s, header at slot %0d in cycle %0d, last slot in cycle %0d, first valid in cycle %0d",
+                         rx_path_names[path], latency, LATENCY_LIMIT, text, msg.slot, msg.start, msg.stop, valid_at));
+      $display("EXCEEDED %s %0d cycles: %s, header slot %0d, last slot %0d, first valid %0d", rx_path_names[path], latency,
+               text, msg.slot, msg.stop, valid_at);
+    end
+  endfunction
+
+  // The first message of the chosen types at an rx_axis has its header at the
+  // slot asked for, behind exactly the slots asked for
+  function automatic void check_placed(int unsigned side, bit requests, int unsigned slot, bit starts, string text);
+    int first = -1;
+    foreach (rx_log[side][i]) begin
+      if (requests ? is_request(rx_log[side][i].hdr) : rx_log[side][i].hdr[7:4] inside {MSG_CPL_RD, MSG_CPL_WR}) begin
+        first = i;
+        break;
+      end
+    end
+    if (first < 0) return;
+    if (rx_log[side][first].slot != slot || first < (starts ? slot : 1)) begin
+      tl_error($sformatf("header at slot %0d, %s", rx_log[side][first].slot, text));
+      return;
+    end
+    for (int i = starts ? first - slot : first - 1; i < first; i++) begin
+      if (rx_log[side][i].stop != rx_log[side][first].start ||
+          (rx_log[side][i].start == rx_log[side][first].start) != starts)
+        tl_error($sformatf("slots ahead of the header not as placed, %s", text));
+    end
+  endfunction
+
+  task automatic run_beat_shape(beat_shape_t shape, int unsigned place, int unsigned slot, bit starts);
+    int          idx;
+    int          helpers[$];
+    int          target;
+    int unsigned k;
+    int unsigned beat;
+    longint      limit;
+    longint      count_before;
+    msg_log_t    cpls[$];
+    msg_log_t    reqs[$];
+    string       text = beat_shape_text(shape, place, slot, starts);
+
+    // Idle pair: no message at either end for twice the 24 cycles within
+    // which a credit update starts
+    wait_quiet(20000);
+    limit = now() + 2000;
+    while ((now() - tx_last_msg_at[SIDE_A] < 48 || now() - tx_last_msg_at[SIDE_B] < 48) && now() < limit)
+      @(posedge clk);
+    lat_clear();
+    msg_log_on = 1'b1;
+    if (place == PLACE_CPL) begin
+      stream_align_types[SIDE_B] = 16'((1 << MSG_CPL_RD) | (1 << MSG_CPL_WR));
+      stream_align[SIDE_B]       = slot;
+    end
+
+    // Three one-slot reads from B go ahead of the completion
+    if (place == PLACE_CPL && starts) begin
+      for (int i = 0; i < 3; i++) begin
+        idx = make(SIDE_B, 1'b0, REGION_MEM, BURST_INCR, 2, 0, 4'b0010, 0, 2, 0, 1'b1);
+        submit(idx);
+        helpers.push_back(idx);
+      end
+    end
+
+    // A five-slot completion to a read from B goes ahead of the request. It
+    // leaves A after A's credit update for that read, so nothing comes
+    // between it and the request.
+    if (place == PLACE_REQ) begin
+      stream_align_types[SIDE_A] = 16'((1 << MSG_P_WR) | (1 << MSG_NP_WR) | (1 << MSG_NP_RD));
+      stream_align[SIDE_A]       = slot;
+      count_before               = tx_type_msgs[SIDE_A][MSG_CPL_RD];
+      idx = make(SIDE_B, 1'b0, REGION_MEM, BURST_INCR, 6, 0, 4'b0010, 0, 2, 0, 1'b1);
+      submit(idx);
+      helpers.push_back(idx);
+      limit = now() + 2000;
+      while (tx_type_msgs[SIDE_A][MSG_CPL_RD] == count_before && now() < limit) @(posedge clk);
+    end
+
+    count_before = tx_type_msgs[SIDE_B][MSG_CREDIT];
+    target = make(SIDE_A, shape.write, REGION_MEM, BURST_INCR, shape.size, shape.len,
+                  shape.write && shape.posted ? 4'b0011 : 4'b0010, 0, 1, 0, 1'b1);
+    submit(target);
+
+    // A five-slot non-posted write from B goes ahead of the completion. It is
+    // issued after B's credit update for the request and leaves B long before
+    // the far response.
+    if (place == PLACE_CPL && !starts) begin
+      limit = now() + 200;
+      while (tx_type_msgs[SIDE_B][MSG_CREDIT] == count_before && now() < limit) @(posedge clk);
+      idx = make(SIDE_B, 1'b1, REGION_MEM, BURST_INCR, 6, 0, 4'b0010, 0, 2, 0, 1'b1);
+      submit(idx);
+      helpers.push_back(idx);
+    end
+
+    wait_done(target, 5000);
+    foreach (helpers[i]) wait_done(helpers[i], 5000);
+    wait_quiet(5000);
+    repeat (60) @(posedge clk);
+    msg_log_on = 1'b0;
+    for (int s = 0; s < SIDES; s++) begin
+      if (stream_align[s] >= 0) tl_error($sformatf("stream %0d never placed its header, %s", s, text));
+      stream_align[s] = -1;
+    end
+    if (place == PLACE_CPL) check_placed(SIDE_A, 1'b0, slot, starts, text);
+    if (place == PLACE_REQ) check_placed(SIDE_B, 1'b1, slot, starts, text);
+
+    // Last slot of each completion at A's rx_axis to its first RVALID, where R
+    // had returned every earlier beat, or of the last completion to BVALID.
+    // A pass that moves the request's header leaves completions unmeasured.
+    cpls.delete();
+    foreach (rx_log[SIDE_A][i]) if (rx_log[SIDE_A][i].hdr[7:4] inside {MSG_CPL_RD, MSG_CPL_WR}) cpls.push_back(rx_log[SIDE_A][i]);
+    if (!(shape.write && shape.posted) && cpls.size() == 0) tl_error($sformatf("no completion at A, %s", text));
+    if (place == PLACE_REQ) cpls.delete();
+    if (shape.write && !shape.posted && cpls.size() != 0) begin
+      if (lat_b.size() == 0) tl_error($sformatf("no BVALID at A, %s", text));
+      else rx_judge(0, text, cpls[cpls.size()-1], lat_b[0]);
+    end
+    k = 0;
+    foreach (cpls[i]) begin
+      if (shape.write) break;
+      if (i > 0 && cpls[i].hdr[35:32] == 0) k++;
+      beat = TXN_BEATS * k + cpls[i].hdr[35:32];
+      if (beat >= lat_r.size()) begin
+        tl_error($sformatf("completion %0d at A without its R beats, %s", i, text));
+        break;
+      end
+      if (beat > 0 && lat_r[beat-1] > cpls[i].stop) begin
+        rx_skipped[0]++;
+        continue;
+      end
+      rx_judge(0, $sformatf("%s, completion from beat %0d", text, beat), cpls[i], lat_r[beat]);
+    end
+
+    // Last slot of each transaction's request at B's rx_axis to its ARVALID or AWVALID
+    reqs.delete();
+    foreach (rx_log[SIDE_B][i]) if (is_request(rx_log[SIDE_B][i].hdr)) reqs.push_back(rx_log[SIDE_B][i]);
+    k = 0;
+    foreach (reqs[i]) begin
+      if (shape.write && !reqs[i].hdr[41]) continue;
+      if (k >= (shape.write ? far_aw.size() : far_ar.size())) break;
+      if (place != PLACE_CPL)
+        rx_judge(1, $sformatf("%s, transaction %0d", text, k), reqs[i], shape.write ? far_aw[k] : far_ar[k]);
+      k++;
+    end
+    if (k != (shape.write ? far_aw.size() : far_ar.size()))
+      tl_error($sformatf("%0d transactions received at B and %0d issued, %s", k, shape.write ? far_aw.size() : far_ar.size(), text));
+  endtask
+
+  // Without starts: every shape with its source beats, then with the header
+  // behind the tail of another message. With starts: the completion's header
+  // behind one to three one-slot messages in its beat. A write of several
+  // transactions keeps its source beats at A, because credit updates from B
+  // come between its completions.
+  task automatic test_latency_cpl_shapes(bit starts);
+    beat_shape_t shapes[$];
+    beat_shape_t shape;
+    int unsigned sizes[4] = '{4, 6, 5, 2};
+    int unsigned lens[4]  = '{8, 4, 8, 8};
+    int unsigned place;
+    int unsigned slot;
+    logic [3:0]  slots_expected[2];
+    start(2000000);
+    u_mgr_a.w_lead_pct = 100;
+    for (int s = 0; s < SIDES; s++) stream_beats[s] = 1'b1;
+
+    // Responses of both memories 60 cycles after the request, well past the
+    // 24 cycles within which the credit update for the request starts
+    for (int s = 0; s < SIDES; s++) begin
+      mem_lat_min[s] = 60;
+      mem_lat_max[s] = 60;
+    end
+
+    // Reads and writes of 1 to 8 beats of 16 bytes and 1 to 4 of 64 bytes,
+    // reads of 1 to 8 beats of 32 and 4 bytes, and non-posted writes of 1 to
+    // 4 transactions
+    foreach (sizes[z]) begin
+      for (int unsigned len = 0; len < lens[z]; len++) begin
+        shapes.push_back('{write: 1'b0, posted: 1'b0, size: sizes[z], len: len});
+        if (sizes[z] inside {4, 6}) begin
+          shapes.push_back('{write: 1'b1, posted: 1'b0, size: sizes[z], len: len});
+          shapes.push_back('{write: 1'b1, posted: 1'b1, size: sizes[z], len: len});
+        end
+      end
+    end
+    for (int unsigned n = 1; n <= 4; n++) shapes.push_back('{write: 1'b1, posted: 1'b0, size: 2, len: 16 * n - 1});
+    foreach (rx_worst[p]) begin
+      rx_worst[p]      = 0;
+      rx_measured[p]   = 0;
+      rx_skipped[p]    = 0;
+      rx_slots_seen[p] = '0;
+    end
+
+    foreach (shapes[i]) begin
+      for (int unsigned pass = 0; pass < 7; pass++) begin
+        shape = shapes[i];
+        place = pass == 0 ? PLACE_NONE : pass < 4 ? PLACE_CPL : PLACE_REQ;
+        slot  = pass == 0 ? 0 : (pass - 1) % 3 + 1;
+        if (starts && place != PLACE_CPL) continue;
+        if (place == PLACE_CPL && shape.write && (shape.posted || shape.len >= TXN_BEATS)) continue;
+        run_beat_shape(shape, place, slot, starts);
+      end
+    end
+
+    slots_expected = starts ? '{4'b1110, 4'b0000} : '{4'b1111, 4'b1111};
+    for (int p = 0; p < 2; p++) begin
+      if (slots_expected[p] == '0) continue;
+      $display("MEASURE latency_%s %0d cycles (limit %0d) over %0d paths, %0d behind earlier R beats, header slots %b",
+               rx_path_names[p], rx_worst[p], LATENCY_LIMIT, rx_measured[p], rx_skipped[p], rx_slots_seen[p]);
+      if ((rx_slots_seen[p] & slots_expected[p]) != slots_expected[p])
+        tl_error($sformatf("header slots %b measured on %s, expected %b", rx_slots_seen[p], rx_path_names[p],
+                           slots_expected[p]));
+    end
+    for (int s = 0; s < SIDES; s++) stream_beats[s] = 1'b0;
     wait_quiet(20000);
     finish_test();
   endtask
