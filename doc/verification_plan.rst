@@ -847,6 +847,14 @@ issued at the far port in request order, and posted writes in AW order.
 Writes that a session end may have lost are excused from these checks, and
 the bytes they touch accept the old or the new value.
 
+The manager model takes every B for the oldest open write of its ID, so a B
+that leaves ahead of an earlier one of that ID is judged as the earlier
+write's answer. Each B must be one that its write can have. A write accepted
+while the session is down is answered ``SLVERR``. A posted write is answered
+``OKAY``, or ``SLVERR`` only when no part of it was sent, and such a write must
+never reach the far port. A non-posted ``OKAY`` follows the far ``BRESP`` of
+every transaction of the burst.
+
 The producer-consumer test runs the two patterns of section 5.2 in both
 directions. In the first, one die posts data and then a flag to the other
 die's memory, and the flag must never be seen there before the data. In the
@@ -1007,6 +1015,27 @@ The tests are listed below. Each is one line of ``dv/tl/tests.txt``.
        drops that transaction. The burst is answered ``SLVERR`` between
        ``CPL_TIMEOUT`` and 2 x ``CPL_TIMEOUT`` + 16 cycles, and later
        non-posted writes of the same and other IDs are answered ``OKAY``
+   * - ``b_order_down_posted``, ``b_order_down_np``
+     - A posted INCR burst of 200 beats of 2 bytes on ID 0, cut by
+       ``CTRL.ENABLE`` after its 80th W beat, then a bufferable or
+       non-bufferable write of ID 0 accepted while the session is down. Over
+       16 rounds, 0 to 15 of the burst's last chunks carry a strobe slot. B of
+       ID 0 is the burst's ``OKAY`` and then the write's ``SLVERR``, the write
+       is never sent, and every transaction of the burst lands except one
+       whose first chunk alone was sent before the end
+   * - ``b_order_down_queued``
+     - As above, with the later write accepted before the end behind the
+       burst. It is answered after the burst, with ``SLVERR`` and never sent
+       when the burst was answered while the session was down, and otherwise
+       also ``OKAY`` and sent once in the next session
+   * - ``b_order_down_random_enable``, ``b_order_down_random_link``,
+       ``b_order_down_random_reset``
+     - Writes of three IDs (long posted bursts with a strobe slot in half
+       their chunks, short posted and non-posted writes) over 12 cuts by
+       ``CTRL.ENABLE`` cleared, a link drop or a reset of B. Each cut finds
+       112 to 128 beats of a posted burst left, and writes of its ID follow
+       while the session is up and while it is down. Every B is checked
+       against its write as in section 7.2
 
 7.4 Corner cases
 ----------------
@@ -1086,6 +1115,14 @@ one place. The bench uses the readings below.
    * - Answer while the session is down (section 8.3)
      - No bound is given for "at once", so the delay is reported and not
        checked
+   * - Head of the requester (section 8.3)
+     - A write reaches the head no earlier than the last W beat of the write
+       before it and no later than that write's answer. A write queued
+       behind a burst answered while the session is down is therefore
+       answered locally
+   * - Quiet time after ``CTRL.ENABLE`` is set (section 8.1)
+     - The session is down throughout, so the random order runs take a
+       request accepted then as accepted while down
 
 8 Transaction layer system bench
 ================================

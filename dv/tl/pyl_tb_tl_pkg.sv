@@ -138,6 +138,9 @@ package pyl_tb_tl_pkg;
   int unsigned     cut_bursts[SIDES];
   int unsigned     cut_parts[SIDES];
 
+  // Posted writes taken as answered locally, by their SLVERR
+  int              local_answers[SIDES][$];
+
   // Non-posted writes outstanding per side and ID
   int unsigned     np_wr_open[SIDES][int unsigned];
   bit              np_wr_closed_now[SIDES][int unsigned];
@@ -1000,6 +1003,18 @@ package pyl_tb_tl_pkg;
       if (hit >= 0) break;
     end
     if (hit < 0) begin
+      foreach (local_answers[s][i]) begin
+        idx = local_answers[s][i];
+        for (int unsigned k = 0; k < txns[idx].parts && write; k++) begin
+          part_fields(idx, k, part_addr, part_len);
+          if (part_addr == addr && part_len == len && txns[idx].size == size && txns[idx].burst == burst) hit = idx;
+        end
+      end
+      if (hit >= 0) begin
+        tl_error($sformatf("order: far AW on side %0d for a posted write taken as answered locally by the SLVERR at cycle %0d, which belonged to a later write of its ID, %s",
+                           mem_side, txns[hit].t_resp, txn_text(hit)));
+        return -1;
+      end
       tl_error($sformatf("far %s on side %0d matches no request: ID %0h addr %0h len %0d size %0d burst %0d cache %0h prot %0h qos %0h user %0d",
                          write ? "AW" : "AR", mem_side, id, addr, len, size, burst, cache, prot, qos, user));
       return -1;
@@ -1077,10 +1092,15 @@ package pyl_tb_tl_pkg;
   function automatic void check_b(int idx, logic [1:0] resp);
     logic [1:0] expected = expected_resp(idx);
     bit         ok       = (resp == expected);
-    if (txns[idx].posted_either && (resp == RESP_OKAY || resp == region_resp(region_of(txns[idx].addr))))
+    if (txns[idx].posted_either && txns[idx].mode != MODE_DOWN &&
+        (resp == RESP_OKAY || resp == region_resp(region_of(txns[idx].addr))))
       ok = 1'b1;
     if ((txns[idx].mode == MODE_EITHER || txns[idx].late_ok) && resp == RESP_SLVERR) ok = 1'b1;
-    if (!ok) tl_error($sformatf("BRESP %0d, expected %0d, %s", resp, expected, txn_text(idx)));
+    if (!ok && txns[idx].write && txns[idx].mode == MODE_DOWN && resp == RESP_OKAY)
+      tl_error($sformatf("order: BRESP OKAY for a write accepted while the session was down, expected its local SLVERR, so the B of an earlier write of its ID came after this write's, %s",
+                         txn_text(idx)));
+    else if (!ok) tl_error($sformatf("BRESP %0d, expected %0d, %s", resp, expected, txn_text(idx)));
+    if (ok) check_b_owner(idx, resp);
     txns[idx].got_resp  = resp;
     txns[idx].responded = 1'b1;
     txns[idx].t_resp    = now();
@@ -1103,6 +1123,33 @@ package pyl_tb_tl_pkg;
     if (resp == RESP_OKAY && !txns[idx].posted) check_cpl_return(idx);
     check_unsent_b(idx, resp);
     retire(idx);
+  endfunction
+
+  // The manager takes every B for the oldest open write of its ID, so a B that
+  // left ahead of an earlier one of its ID shows as an answer that the write
+  // it is taken for cannot have. A posted write is answered OKAY once queued,
+  // or SLVERR when it is answered locally, and then nothing of it is sent. A
+  // non-posted OKAY comes from the far port, after every part had its BRESP.
+  function automatic void check_b_owner(int idx, logic [1:0] resp);
+    if (!txns[idx].write || txns[idx].posted_either || txns[idx].mode == MODE_DOWN) return;
+    if (txns[idx].posted && resp != RESP_OKAY) begin
+      if (txns[idx].parts_sent != 0 || txns[idx].parts_issued != 0)
+        tl_error($sformatf("order: BRESP %0d for a posted write with %0d parts sent and %0d issued at the far port, expected OKAY, %s",
+                           resp, txns[idx].parts_sent, txns[idx].parts_issued, txn_text(idx)));
+      else answered_locally(idx);
+    end
+    if (!txns[idx].posted && resp == RESP_OKAY && txns[idx].parts_done < txns[idx].parts)
+      tl_error($sformatf("order: BRESP OKAY for a non-posted write with %0d of %0d parts answered at the far port, %s",
+                         txns[idx].parts_done, txns[idx].parts, txn_text(idx)));
+  endfunction
+
+  // A posted write answered locally for a session end never reaches the far port
+  function automatic void answered_locally(int idx);
+    local_answers[txns[idx].side].push_back(idx);
+    drop_p_track(idx);
+    txns[idx].kept = 1'b0;
+    revert_write(idx);
+    if ($test$plusargs("trace")) $display("TRACE %0d side %0d answered locally: %s", now(), txns[idx].side, txn_text(idx));
   endfunction
 
   function automatic void check_r(int idx, logic [511:0] data, logic [1:0] resp, bit last);

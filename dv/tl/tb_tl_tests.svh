@@ -283,8 +283,9 @@
   endtask
 
   // CTRL.ENABLE cleared on one end; the peer's session ends at the init that
-  // follows the new enable
-  task automatic disable_end(int unsigned side, int unsigned cycles);
+  // follows the new enable. With quiet_down, requests of that end taken
+  // before the end of the quiet time count as taken while down.
+  task automatic disable_end(int unsigned side, int unsigned cycles, bit quiet_down = 1'b0);
     logic [31:0]     counted_before;
     logic [31:0]     counted_after;
     longint          disabled;
@@ -303,10 +304,14 @@
     repeat (20) @(posedge clk);
     mode_now[side] = MODE_DOWN;
     repeat (cycles) @(posedge clk);
-    mode_now[side]    = MODE_EITHER;
+    if (!quiet_down) mode_now[side] = MODE_EITHER;
     ctrl_enable[side] = 1'b1;
     enabled = now();
     apb_write(side, REG_CTRL, 1);
+    if (quiet_down) begin
+      while (now() < enabled + QUIET_CYCLES - 16) @(posedge clk);
+      mode_now[side] = MODE_EITHER;
+    end
     wait_session(20000);
     up = now();
     repeat (4) @(posedge clk);
@@ -1726,6 +1731,11 @@
       "latency_shapes_tx", "latency_shapes_rx":
         test_latency_shapes(test_name == "latency_shapes_rx");
       "np_split_malformed":   test_np_split_malformed();
+      "b_order_down_posted", "b_order_down_np", "b_order_down_queued":
+        test_b_order_down(test_name == "b_order_down_posted" ? LATE_POSTED :
+                          test_name == "b_order_down_np" ? LATE_NP : LATE_QUEUED);
+      "b_order_down_random_enable", "b_order_down_random_link", "b_order_down_random_reset":
+        test_b_order_down_random(cut_kind(test_name));
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $finish;
@@ -2515,5 +2525,412 @@
     expect_counter(SIDE_A, CNT_TIMEOUT, 3, "TIMEOUT");
     for (int s = 0; s < SIDES; s++) expect_counter(s, CNT_UNEXPECTED, 0, "UNEXPECTED");
     expect_counter(SIDE_A, CNT_MALFORMED, 0, "MALFORMED");
+    finish_test(1'b0);
+  endtask
+
+  // ===========================================================================
+  // B order of one AWID across a session end
+  // ===========================================================================
+  localparam int unsigned ORDER_ID     = 0;
+  localparam int unsigned ORDER_CUT    = 80;
+  localparam int unsigned ORDER_DOWN   = 600;
+  localparam int unsigned ORDER_IDS    = 3;
+  localparam int unsigned ORDER_ROUNDS = 12;
+  localparam int unsigned ORDER_SPARSE = 15;
+
+  // The later write of the directed runs
+  localparam int unsigned LATE_POSTED = 0;
+  localparam int unsigned LATE_NP     = 1;
+  localparam int unsigned LATE_QUEUED = 2;
+
+  bit         order_log_on;
+  logic [1:0] order_resp[$];
+  longint     order_at[$];
+
+  always @(posedge clk) begin
+    if (order_log_on && s_bvalid[SIDE_A] && s_bready[SIDE_A] && s_bid[SIDE_A] == ID_W'(ORDER_ID)) begin
+      order_resp.push_back(s_bresp[SIDE_A]);
+      order_at.push_back(now());
+    end
+  end
+
+  function automatic string resp_name(logic [1:0] resp);
+    case (resp)
+      RESP_OKAY:   return "OKAY";
+      RESP_SLVERR: return "SLVERR";
+      RESP_DECERR: return "DECERR";
+      default:     return "EXOKAY";
+    endcase
+  endfunction
+
+  function automatic string order_text();
+    string text = "";
+    foreach (order_resp[i]) text = {text, i == 0 ? "" : ", ", $sformatf("%s at %0d", resp_name(order_resp[i]), order_at[i])};
+    return order_resp.size() == 0 ? "none" : text;
+  endfunction
+
+  // Each transaction of a posted burst lands at B when A sent it whole in the
+  // ended session, or in the next one. One whose first chunk left before the
+  // session end and whose last did not is dropped at both ends. Returns the
+  // transactions sent in the next session.
+  function automatic int unsigned check_landing(int idx, longint init_at);
+    logic [127:0]    h;
+    int              part = -1;
+    longint          first_at[int];
+    longint          last_at[int];
+    int unsigned     kept = 0;
+    int unsigned     bad;
+    int unsigned     c;
+    bit              lands;
+    longint unsigned addr;
+    logic [511:0]    data;
+    logic [7:0]      want;
+
+    foreach (tx_log[SIDE_A][i]) begin
+      h = tx_log[SIDE_A][i].hdr;
+      if (!(h[7:4] inside {MSG_P_WR, MSG_P_DATA})) continue;
+      if (h[7:4] == MSG_P_WR) begin
+        part = -1;
+        for (int k = 0; k < int'(txns[idx].parts); k++) if (part_matches(idx, k, 1'b1, h)) part = k;
+        if (part >= 0 && first_at.exists(part))
+          tl_error($sformatf("transaction %0d of the posted burst sent twice, at %0d and %0d, %s", part, first_at[part],
+                             tx_log[SIDE_A][i].start, txn_text(idx)));
+        if (part >= 0) first_at[part] = tx_log[SIDE_A][i].start;
+      end
+      if (part >= 0 && h[41]) begin
+        last_at[part] = tx_log[SIDE_A][i].start;
+        part = -1;
+      end
+    end
+
+    for (int k = 0; k < int'(txns[idx].parts); k++) begin
+      if (!first_at.exists(k)) begin
+        tl_error($sformatf("transaction %0d of the posted burst never sent, though its chunks were kept for the next session, %s",
+                           k, txn_text(idx)));
+        continue;
+      end
+      if (first_at[k] > init_at) kept++;
+      if (first_at[k] > init_at && !last_at.exists(k))
+        tl_error($sformatf("transaction %0d of the posted burst started in the next session without its last chunk, %s", k,
+                           txn_text(idx)));
+      lands = last_at.exists(k) && (first_at[k] > init_at || last_at[k] < init_at);
+      bad   = 0;
+      for (int unsigned n = 0; n < txns[idx].ccount; n++) begin
+        c = txns[idx].cbase + n;
+        if (part_of_beat(idx, chg_beat[c]) != k) continue;
+        addr = chg_key[c] & 64'h0FFF_FFFF_FFFF_FFFF;
+        data = wdata_store[txns[idx].wbase + chg_beat[c]];
+        want = lands ? data[8*int'(addr % BUS_BYTES)+:8] : chg_old[c];
+        if (far_byte(SIDE_B, addr) !== want) bad++;
+      end
+      if (bad != 0)
+        tl_error($sformatf("transaction %0d of the posted burst (first chunk at %0d, init at %0d) %s at side 1: %0d bytes differ, %s",
+                           k, first_at[k], init_at, lands ? "not written" : "written though dropped", bad, txn_text(idx)));
+    end
+    return kept;
+  endfunction
+
+  // One byte of the first beat of each of the last chunks of a write is left
+  // unwritten, so each of those chunks carries a strobe slot
+  function automatic void strobe_last_chunks(int idx, int unsigned chunks);
+    int unsigned step  = chunk_beats(txns[idx].size);
+    int unsigned total = (txns[idx].len + step) / step;
+    logic [63:0] strb;
+    for (int unsigned n = 0; n <= txns[idx].len; n += step) begin
+      if (n / step + chunks < total) continue;
+      strb = wstrb_store[txns[idx].wbase + n];
+      for (int l = 63; l >= 0; l--) begin
+        if (strb[l]) begin
+          strb[l] = 1'b0;
+          break;
+        end
+      end
+      wstrb_store[txns[idx].wbase + n] = strb;
+    end
+  endfunction
+
+  // A posted INCR burst of 200 beats of 2 bytes on ORDER_ID, cut by clearing
+  // CTRL.ENABLE after its 80th W beat, and a later write of the same ID,
+  // accepted while the session is down (bufferable or not) or queued behind
+  // the burst before the end. Each round gives a strobe slot to more of the
+  // burst's last chunks, so that in some rounds the rest of the burst fits in
+  // the transmit P queue at the session end and in others it does not.
+  task automatic test_b_order_down(int unsigned late);
+    int          first;
+    int          second;
+    longint      disabled;
+    longint      down_at;
+    longint      init_at;
+    longint      limit;
+    int unsigned kept;
+    int unsigned carried_rounds = 0;
+    int unsigned sent;
+    bit          carried;
+    logic [31:0] status;
+    start(400000);
+    msg_log_on         = 1'b1;
+    order_log_on       = 1'b1;
+    u_mgr_a.w_lead_pct = 0;
+
+    for (int unsigned sparse = 0; sparse <= ORDER_SPARSE; sparse++) begin
+      tx_log[SIDE_A].delete();
+      order_resp.delete();
+      order_at.delete();
+      first  = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 1, 199, 4'b0011, 0, ORDER_ID, 0, 1'b1);
+      second = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, 3, 3, late == LATE_NP ? 4'b0010 : 4'b0011, 0, ORDER_ID, 0,
+                    1'b1);
+      strobe_last_chunks(first, sparse);
+      submit(first);
+      if (late == LATE_QUEUED) submit(second);
+      limit = now() + 2000;
+      while (!(u_mgr_a.w_cur == first && u_mgr_a.w_beat >= ORDER_CUT) && now() < limit) @(posedge clk);
+      if (u_mgr_a.w_cur != first)
+        tl_error($sformatf("the burst is not in its data %0d beats in, %s", ORDER_CUT, txn_text(first)));
+
+      // A's session ends with the burst in mid-data
+      mode_now[SIDE_A] = MODE_EITHER;
+      session_uncertain(SIDE_A);
+      ctrl_enable[SIDE_A] = 1'b0;
+      apb_write(SIDE_A, REG_CTRL, 0);
+      disabled = now();
+      do apb_read(SIDE_A, REG_STATUS, status); while (status[ST_SESSION_UP] && now() < disabled + 100);
+      if (status[ST_SESSION_UP]) tl_error("side 0: session still up 100 cycles after CTRL.ENABLE was cleared");
+      mode_now[SIDE_A] = MODE_DOWN;
+      down_at = now();
+      if (late != LATE_QUEUED) submit(second);
+      limit = now() + 1000;
+      while (!txns[second].handshaken && now() < limit) @(posedge clk);
+      if (late == LATE_QUEUED ? txns[second].t_req >= disabled : txns[second].t_req < down_at)
+        tl_error($sformatf("the later write was accepted at %0d, %s the session end, so the run checks nothing of the rule",
+                           txns[second].t_req, late == LATE_QUEUED ? "not before" : "before"));
+
+      // Enabled again; the pair comes up after the quiet time
+      while (now() < disabled + ORDER_DOWN) @(posedge clk);
+      mode_now[SIDE_A]    = MODE_EITHER;
+      ctrl_enable[SIDE_A] = 1'b1;
+      apb_write(SIDE_A, REG_CTRL, 1);
+      wait_session(20000);
+      repeat (4) @(posedge clk);
+      mode_now[SIDE_A] = MODE_UP;
+      wait_done(first, 4000);
+      wait_done(second, 4000);
+      wait_quiet(40000);
+      repeat (100) @(posedge clk);
+
+      init_at = -1;
+      foreach (tx_log[SIDE_A][i])
+        if (init_at < 0 && tx_log[SIDE_A][i].start > disabled + ORDER_DOWN && tx_log[SIDE_A][i].hdr[7:4] == MSG_INIT)
+          init_at = tx_log[SIDE_A][i].start;
+      $display("MEASURE %s %0d chunks with strobes: B of ID %0h at side 0 %s; disabled at %0d, later AW at %0d, last W beats at %0d and %0d, init at %0d",
+               test_name, sparse, ORDER_ID, order_text(), disabled, txns[second].t_req, txns[first].t_wlast,
+               txns[second].t_wlast, init_at);
+
+      // OKAY of the burst first, then the later write's answer, once each. A
+      // write queued behind the burst reaches the head of the requester after
+      // the burst's answer, so it is answered locally when that answer came
+      // while the session was down, and may be carried when it came in the
+      // next session.
+      carried = late == LATE_QUEUED && init_at >= 0 && order_resp.size() == 2 && order_resp[1] == RESP_OKAY &&
+                order_at[0] > init_at;
+      if (order_resp.size() != 2 || order_resp[0] != RESP_OKAY || order_at[0] < txns[first].t_wlast) begin
+        tl_error($sformatf("order: %0d chunks with strobes: B of ID %0h at side 0 %s, expected the posted burst's OKAY first",
+                           sparse, ORDER_ID, order_text()));
+      end else if (order_resp[1] != RESP_SLVERR && !carried) begin
+        tl_error($sformatf("%0d chunks with strobes: B of ID %0h at side 0 %s, expected SLVERR for the later write, which reached the head of the requester with the session down",
+                           sparse, ORDER_ID, order_text()));
+      end
+      if (carried) carried_rounds++;
+
+      // Nothing of a write answered locally is sent, and a carried one is sent once in the next session
+      sent = 0;
+      foreach (tx_log[SIDE_A][i]) begin
+        if (!(tx_log[SIDE_A][i].hdr[7:4] inside {MSG_P_WR, MSG_NP_WR}) || tx_log[SIDE_A][i].hdr[127:64] != txns[second].addr)
+          continue;
+        sent++;
+        if (!carried || tx_log[SIDE_A][i].start < init_at)
+          tl_error($sformatf("the later write was sent at %0d, %s", tx_log[SIDE_A][i].start,
+                             carried ? "before the next session" : "though answered locally"));
+      end
+      if (carried && (sent != 1 || txns[second].far_hits != 1))
+        tl_error($sformatf("the later write answered OKAY was sent %0d times and issued %0d times at the far port, %s", sent,
+                           txns[second].far_hits, txn_text(second)));
+      if (!carried && txns[second].far_hits != 0) tl_error($sformatf("the later write reached the far port, %s", txn_text(second)));
+
+      // The burst's kept transactions land in the next session
+      if (init_at < 0) tl_error("side 0 sent no init after CTRL.ENABLE was set");
+      kept = check_landing(first, init_at < 0 ? disabled + ORDER_DOWN : init_at);
+      if (kept == 0)
+        tl_error($sformatf("%0d chunks with strobes: no transaction of the burst was left for the next session", sparse));
+    end
+    if (late == LATE_QUEUED)
+      $display("MEASURE %s later write carried in %0d of %0d rounds", test_name, carried_rounds, ORDER_SPARSE + 1);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // B order per AWID over session ends during long posted bursts
+  // ===========================================================================
+  bit          feed_on;
+  int unsigned feed_long_pct;
+
+  // Long bursts mostly bufferable, short writes of both kinds, few IDs. Half
+  // the chunks of a long burst carry a strobe slot, so the chunks left at a
+  // cut need about as many slots as the transmit P queue holds.
+  function automatic int order_write(bit long_burst, int id = -1, int cache = -1);
+    int          idx;
+    int unsigned size = long_burst ? $urandom_range(3) : $urandom_range(6, 2);
+    int unsigned len  = long_burst ? $urandom_range(255, 96) : $urandom_range(3);
+    logic [63:0] strb;
+    if (cache < 0) cache = $urandom_range(99) < (long_burst ? 85 : 60) ? 4'b0011 : 4'b0010;
+    idx = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, size, len, cache, 0, id >= 0 ? id : $urandom_range(ORDER_IDS - 1),
+               -1, long_burst);
+    if (idx < 0 || !long_burst) return idx;
+    for (int unsigned n = 0; n <= txns[idx].len; n += chunk_beats(size)) begin
+      if ($urandom_range(1) == 0) continue;
+      strb = wstrb_store[txns[idx].wbase + n];
+      strb[$urandom_range(63)] = 1'b0;
+      if (strb != txn_lanes(idx, n)) wstrb_store[txns[idx].wbase + n] = strb;
+      else wstrb_store[txns[idx].wbase + n] = strb & ~(strb & -strb);
+    end
+    return idx;
+  endfunction
+
+  task automatic order_feed();
+    int idx;
+    while (feed_on) begin
+      if (open_count(SIDE_A) < 16 && u_mgr_a.queued() < 6) begin
+        idx = order_write($urandom_range(99) < feed_long_pct);
+        if (idx >= 0) submit(idx);
+      end
+      repeat ($urandom_range(40, 4)) @(posedge clk);
+    end
+  endtask
+
+  // The W beats of a long posted burst of A accepted in the session are
+  // arriving, with at most the given number left
+  function automatic bit posted_in_data(int unsigned left);
+    int w = u_mgr_a.w_cur;
+    if (w < 0) return 1'b0;
+    if (!txns[w].handshaken || !txns[w].posted || txns[w].posted_either || txns[w].mode != MODE_UP || txns[w].len < 63)
+      return 1'b0;
+    return u_mgr_a.w_beat >= TXN_BEATS && txns[w].len + 1 - u_mgr_a.w_beat <= left;
+  endfunction
+
+  function automatic void order_cut_text();
+    int w = u_mgr_a.w_cur;
+    if (w < 0) $display("MEASURE %s cut at %0d with no W burst at side 0", test_name, now());
+    else $display("MEASURE %s cut at %0d in beat %0d of %s, posted %0d%0d", test_name, now(), u_mgr_a.w_beat,
+                  txn_text(w), txns[w].posted, txns[w].posted_either);
+  endfunction
+
+  // B reset alone. A stays in session until B's init reaches it, about
+  // QUIET_CYCLES after the reset ends, and a long posted burst of A has 112
+  // to 128 beats left then.
+  task automatic order_peer_reset(output bit hit);
+    int          idx;
+    int unsigned id;
+    longint      ended = cut_seen_at[SIDE_A];
+    longint      released;
+    longint      limit;
+    while (u_mgr_a.queued() != 0) @(posedge clk);
+    session_uncertain(SIDE_A);
+    session_uncertain(SIDE_B);
+    mode_now[SIDE_B] = MODE_EITHER;
+    @(posedge clk);
+    rst_n[SIDE_B] <= 1'b0;
+    repeat (10) @(posedge clk);
+    rst_n[SIDE_B] <= 1'b1;
+    released = now();
+
+    // An ID with no non-posted write left open, which the reset leaves unanswered.
+    // B's init reaches A some 40 cycles after the quiet time.
+    repeat (QUIET_CYCLES + 40 - 256 + $urandom_range(128, 112)) @(posedge clk);
+    id = ORDER_IDS;
+    for (int unsigned i = 0; i < ORDER_IDS; i++) begin
+      if ((!np_wr_open[SIDE_A].exists(i) || np_wr_open[SIDE_A][i] == 0) &&
+          (!np_wr_maybe[SIDE_A].exists(i) || np_wr_maybe[SIDE_A][i] == 0)) id = i;
+    end
+    idx = make(SIDE_A, 1'b1, REGION_MEM, BURST_INCR, $urandom_range(3), 255, 4'b0011, 0, id);
+    if (idx >= 0) submit(idx);
+    idx = order_write(1'b0, id);
+    if (idx >= 0) submit(idx);
+    limit = now() + 4000;
+    while (cut_seen_at[SIDE_A] == ended && now() < limit) @(posedge clk);
+    if (cut_seen_at[SIDE_A] == ended) tl_error("side 0 saw no session end after the reset of side 1");
+    hit = posted_in_data(255);
+    $display("MEASURE %s side 0 session end %0d cycles after the reset of side 1 ended", test_name, now() - released);
+    order_cut_text();
+
+    // Writes of the burst's ID around A's own short session-down time
+    mode_now[SIDE_A] = MODE_EITHER;
+    session_uncertain(SIDE_A);
+    repeat ($urandom_range(2, 1)) begin
+      idx = order_write(1'b0, id);
+      if (idx >= 0) submit(idx);
+    end
+    wait_session(20000);
+    repeat (4) @(posedge clk);
+    for (int s = 0; s < SIDES; s++) begin
+      session_uncertain(s);
+      mode_now[s] = MODE_UP;
+    end
+  endtask
+
+  // The cut falls with 112 to 128 beats of a long posted burst left, about as
+  // many chunks as the transmit P queue holds, and writes of the burst's ID
+  // follow it while the session is up and while it is down
+  task automatic test_b_order_down_random(int unsigned how);
+    int          idx;
+    int unsigned id;
+    int unsigned left;
+    int unsigned hits = 0;
+    bit          hit;
+    longint      limit;
+    start(600000);
+    for (int s = 0; s < SIDES; s++) stream_delay[s] = 33;
+    for (int round = 0; round < ORDER_ROUNDS; round++) begin
+      feed_on       = 1'b1;
+      feed_long_pct = 30;
+      fork
+        order_feed();
+        begin
+          if (how == CUT_FAR_RESET) begin
+            repeat ($urandom_range(600, 200)) @(posedge clk);
+            feed_on = 1'b0;
+            order_peer_reset(hit);
+          end else begin
+            left  = $urandom_range(128, 112);
+            limit = now() + 20000;
+            while (!posted_in_data(left) && now() < limit) @(posedge clk);
+            hit = posted_in_data(left);
+            order_cut_text();
+            id = hit ? txns[u_mgr_a.w_cur].id : 0;
+            if (hit) begin
+              repeat ($urandom_range(2, 1)) begin
+                idx = order_write(1'b0, id);
+                if (idx >= 0) submit(idx);
+              end
+            end
+            fork
+              if (how == CUT_ENABLE) disable_end(SIDE_A, $urandom_range(600, 300), 1'b1);
+              else drop_link($urandom_range(600, 300));
+              begin
+                limit = now() + 200;
+                while (mode_now[SIDE_A] != MODE_DOWN && now() < limit) @(posedge clk);
+                repeat ($urandom_range(3, 1)) begin
+                  idx = order_write(1'b0, id);
+                  if (idx >= 0 && mode_now[SIDE_A] == MODE_DOWN) submit(idx);
+                end
+              end
+            join
+          end
+          hits += hit;
+          feed_on = 1'b0;
+        end
+      join
+      wait_quiet(100000);
+    end
+    $display("MEASURE %s %0d of %0d session ends met a posted burst in its data", test_name, hits, ORDER_ROUNDS);
+    if (hits == 0) tl_error("no session end met a posted burst in its data, so the run checks nothing of the rule");
     finish_test(1'b0);
   endtask
