@@ -1267,6 +1267,12 @@ requester, and tells it to discard the message. A message that a unit has
 started on a stream is always finished, also after a session end, and the
 receiving unit drops what section 8.2 drops.
 
+The completion stream to the requester differs in two ways. Its beats are
+offered as their slots arrive at ``rx_axis``, and the ``sop`` beat of a
+completion of 6 to 8 slots ends with the receive beat after which the rest of
+the completion fits in one beat, so the completion's last receive beat gives
+the requester a single beat. Such a completion still takes two beats.
+
 14.2 Unit connections
 ---------------------
 

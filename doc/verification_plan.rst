@@ -688,12 +688,15 @@ Each open issue is listed below with its reason. The list is kept equal to
      - With ``CPL_TIMEOUT`` 0 a lost completion holds its own burst and, as
        completions of one ID are returned in issue order, every later answer
        of that ID until the session ends
-   * - Two completion beats in one receive cycle
-     - The receive parser can put two beats of one completion into its FIFO
-       in one cycle when the completion's last beat at ``rx_axis`` also ends
-       the previous message. By reading of the RTL this adds one cycle to a
-       completion of 6 or 7 data slots, past the 4-cycle bound of the
-       specification, section 7.5. No run has shown it
+   * - Completion behind another start in one receive beat
+     - The receive parser takes one message start a cycle (specification,
+       section 6.3). A completion that ends in a receive beat in which an
+       earlier message starts, such as a credit update packed ahead of a
+       write completion or a completion of one or two data slots, reaches
+       the requester a cycle later, which puts its first ``RVALID`` or
+       ``BVALID`` a cycle past the bound of section 7.5. The requests of
+       ``unit/tl_rx/rx_shape_latency_packed`` take the same cycle and are
+       only reported, and its completions fail for this reason
    * - Width crossing cost
      - A request retargeted by a narrower crossing request is repeated at
        the winning width, one more round trip per crossing. The stall of
@@ -1001,6 +1004,10 @@ The tests are listed below. Each is one line of ``dv/tl/tests.txt``.
      - The bounds of section 7.5 that start at ``rx_axis`` over the same
        shapes, every completion of a read measured after R has returned the
        earlier beats
+   * - ``rxlat_shapes``
+     - The same bounds over reads of 1 to 8 data slots a completion and
+       one-chunk writes of 1 to 8 data slots, each alone, in receive beats of
+       four slots and then of 1 to 4 slots
    * - ``np_split_malformed``
      - A malformed NP_RD lands between the two chunks of the first, third or
        last transaction of a 64-beat non-posted INCR write, so the far end

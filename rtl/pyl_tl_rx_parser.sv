@@ -94,8 +94,9 @@ module pyl_tl_rx_parser
     logic [4:0]             next_beat;
   } write_t;
 
-  // Three beats can enter in one cycle: the tail's full beat, the tail's
-  // last beat and a whole short completion
+  // Three beats can enter in one cycle: the tail's full beat and last beat of
+  // a completion longer than nine slots, which the requester drops, and the
+  // first beat of the next completion
   localparam int unsigned CPL_DEPTH = 4;
   localparam int unsigned CPL_PUSH_MAX = 3;
   localparam int unsigned CPL_PTR_W = $clog2(CPL_DEPTH);
@@ -400,8 +401,7 @@ module pyl_tl_rx_parser
   assign head_txn_end = is_np_rd || hdr.last;
   assign head_next_beat = 5'(hdr.beat) + hdr.nbeats;
 
-  assign no_session = has_head && !counted_malformed && (is_p || is_np || is_cpl)
-      && !session_up_i;
+  assign no_session = has_head && !counted_malformed && (is_p || is_np || is_cpl) && !session_up_i;
   assign overdraw = has_head && !malformed && session_up_i
       && ((is_p && !p_head_room_i) || (is_np && !np_head_room_i));
 
@@ -467,14 +467,18 @@ module pyl_tl_rx_parser
   // ===========================================================================
   // Completion beats
   // ===========================================================================
-  // Slots are packed into beats of four data slots behind the header, so a
-  // beat of the tail may close the partial beat and the message's last beat
-  // at once. A completion cut short, by an abort beat, a cut or a session
-  // end, is closed with an abort beat so the requester drops it.
+  // Slots are packed into beats of four data slots behind the header. The
+  // first beat of a completion of six to eight slots closes short, at the end
+  // of the receive beat after which the rest fits in one beat, because the
+  // requester takes one beat a cycle and the last receive beat must give it
+  // one beat only. A completion cut short, by an abort beat, a cut or a
+  // session end, is closed with an abort beat so the requester drops it.
   logic cpl_open;
   logic cpl_live;
   logic cpl_cut;
   logic cpl_tail;
+  logic close_head;
+  logic close_tail;
   pos_t partial_room;
   pos_t fill_take;
   pos_t rest_take;
@@ -503,10 +507,19 @@ module pyl_tl_rx_parser
   assign partial_room = pos_t'(BEAT_SLOTS) - pos_t'(partial_q.count);
   assign fill_take = (tail_take < partial_room) ? tail_take : partial_room;
   assign rest_take = tail_take - fill_take;
-  assign push_fill = cpl_tail && (fill_take == partial_room || (tail_end && rest_take == '0));
+
+  // Short first beat, closed at the header's receive beat or a later one
+  assign close_head = check.len > 4'(BEAT_SLOTS)
+      && LEN_W'(check.len) < LEN_W'(head_slots) + LEN_W'(BEAT_SLOTS);
+  assign close_tail = tail_cont && partial_q.sop
+      && LEN_W'(partial_q.count) + open_left_q > LEN_W'(BEAT_SLOTS)
+      && open_left_q <= LEN_W'(tail_slots) + LEN_W'(BEAT_SLOTS);
+
+  assign push_fill = cpl_tail
+      && (fill_take == partial_room || (tail_end && rest_take == '0) || close_tail);
   assign push_rest = cpl_tail && tail_end && rest_take != '0;
   assign push_first = push_fill || cpl_cut;
-  assign push_head = cpl_accept && head_fits;
+  assign push_head = cpl_accept && (head_fits || close_head);
 
   always_comb begin
     fill_beat       = partial_q;
@@ -543,7 +556,7 @@ module pyl_tl_rx_parser
     if (cpl_cut || push_fill) partial_d = '0;
     if (cpl_tail && !push_fill) partial_d = fill_beat;
     if (cpl_tail && rest_take != '0 && !tail_end) partial_d = rest_beat;
-    if (cpl_accept && !head_fits) partial_d = head_beat;
+    if (cpl_accept && !head_fits) partial_d = close_head ? '0 : head_beat;
   end
 
   assign push_count = 2'(push_first) + 2'(push_rest) + 2'(push_head);
@@ -727,7 +740,12 @@ module pyl_tl_rx_parser
       a_cpl_count,
       cpl_valid_o |-> cpl_beat_o.count <= SLOT_CNT_W'(BEAT_SLOTS) && (cpl_beat_o.sop || cpl_beat_o.count != '0))
   `PYL_ASSERT(a_cpl_abort_eop, cpl_valid_o && cpl_beat_o.abort |-> cpl_beat_o.eop)
+  `PYL_ASSERT(
+      a_short_cpl_one_close,
+      push_rest && partial_q.sop |-> LEN_W'(partial_q.count) + open_left_q > LEN_W'(2 * BEAT_SLOTS))
   `PYL_COVER(c_three_pushes, push_first && push_rest && push_head)
+  `PYL_COVER(c_close_head, push_head && close_head)
+  `PYL_COVER(c_close_tail, push_fill && close_tail && fill_take != partial_room)
   `PYL_COVER(c_tail_and_head, push_first && push_head)
   `PYL_COVER(c_four_starts, fresh && rx_axis_tuser_i[BEAT_SLOTS-1:0] == '1)
   `PYL_COVER(c_cut, tail_cut)

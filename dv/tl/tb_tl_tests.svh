@@ -1726,6 +1726,7 @@
       "latency_shapes_tx", "latency_shapes_rx":
         test_latency_shapes(test_name == "latency_shapes_rx");
       "np_split_malformed":   test_np_split_malformed();
+      "rxlat_shapes":         test_rxlat_shapes();
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $finish;
@@ -2516,4 +2517,121 @@
     for (int s = 0; s < SIDES; s++) expect_counter(s, CNT_UNEXPECTED, 0, "UNEXPECTED");
     expect_counter(SIDE_A, CNT_MALFORMED, 0, "MALFORMED");
     finish_test(1'b0);
+  endtask
+
+  // ===========================================================================
+  // Receive latency over chunk lengths and beat alignments
+  // ===========================================================================
+  // Reads of 1 to 8 data slots a completion and one-chunk writes of 1 to 8
+  // data slots, each alone on an idle pair. The first pass carries four slots
+  // a beat with the far response after 40 cycles, the second draws the far
+  // response time from 1 to 30 cycles, and the others also repack every beat
+  // to 1 to 4 slots. Every path from the last slot at rx_axis to the first
+  // RVALID, BVALID, AWVALID or ARVALID is held to the bound.
+  task automatic test_rxlat_shapes();
+    shape_t      shapes[$];
+    shape_t      shape;
+    int          idx;
+    int unsigned p;
+    int unsigned beat;
+    msg_log_t    cpls[$];
+    longint      txn_end[$];
+    longint      limit;
+    int unsigned read_shapes[22][2] = '{'{4, 0}, '{4, 1}, '{4, 2}, '{4, 3}, '{4, 4}, '{4, 5}, '{4, 6}, '{4, 7},
+                                        '{2, 0}, '{2, 1}, '{2, 4}, '{2, 5}, '{2, 6}, '{2, 7}, '{0, 5}, '{3, 6},
+                                        '{5, 0}, '{5, 1}, '{5, 2}, '{5, 3}, '{6, 0}, '{6, 1}};
+    start(400000);
+    lat_rx_paths = 1'b1;
+
+    foreach (read_shapes[i])
+      shapes.push_back('{write: 1'b0, posted: 1'b0, sparse: 1'b0, w_first: 1'b0, size: read_shapes[i][0],
+                         len: read_shapes[i][1], far_rvalid_pct: 100});
+    for (int posted = 0; posted < 2; posted++) begin
+      for (int len = 0; len < 8; len++)
+        shapes.push_back('{write: 1'b1, posted: posted[0], sparse: 1'b0, w_first: 1'b1, size: 4, len: len,
+                           far_rvalid_pct: 100});
+    end
+    foreach (lat_worst[i]) begin
+      lat_worst[i]    = 0;
+      lat_measured[i] = 0;
+      lat_skipped[i]  = 0;
+    end
+
+    for (int pass = 0; pass < 4; pass++) begin
+      mem_lat_min[SIDE_B] = pass == 0 ? 40 : 1;
+      mem_lat_max[SIDE_B] = pass == 0 ? 40 : 30;
+      for (int s = 0; s < SIDES; s++) stream_repack[s] = pass >= 2;
+
+      foreach (shapes[s]) begin
+        shape = shapes[s];
+
+        // Idle pair, no message at either end for 48 cycles
+        wait_quiet(20000);
+        limit = now() + 2000;
+        while ((now() - tx_last_msg_at[SIDE_A] < 48 || now() - tx_last_msg_at[SIDE_B] < 48) && now() < limit)
+          @(posedge clk);
+
+        lat_clear();
+        msg_log_on          = 1'b1;
+        mgr_w_first[SIDE_A] = shape.w_first;
+        idx = make(SIDE_A, shape.write, REGION_MEM, BURST_INCR, shape.size, shape.len,
+                   shape.write ? (shape.posted ? 4'b0011 : 4'b0010) : 4'b0010, 0, 1, 0, 1'b1);
+        submit(idx);
+        wait_done(idx, 5000);
+        wait_quiet(5000);
+        repeat (60) @(posedge clk);
+        msg_log_on = 1'b0;
+
+        // Request at B's rx_axis to its AWVALID or ARVALID
+        txn_end.delete();
+        foreach (rx_log[SIDE_B][i]) begin
+          if (!is_request(rx_log[SIDE_B][i].hdr)) continue;
+          if (!shape.write || rx_log[SIDE_B][i].hdr[41]) txn_end.push_back(rx_log[SIDE_B][i].stop);
+        end
+        p = shape.write ? 5 : 1;
+        if (txn_end.size() != 1 || (shape.write ? far_aw.size() : far_ar.size()) != 1)
+          tl_error($sformatf("%0d transactions received at B and %0d issued, pass %0d, %s", txn_end.size(),
+                             shape.write ? far_aw.size() : far_ar.size(), pass, shape_text(shape)));
+        else
+          lat_judge(p, (shape.write ? far_aw[0] : far_ar[0]) - txn_end[0],
+                    $sformatf("pass %0d, %s", pass, shape_text(shape)));
+
+        // Completion at A's rx_axis to BVALID, or to its first RVALID where R
+        // had returned every earlier beat
+        p = shape.write ? 7 : 3;
+        cpls.delete();
+        foreach (rx_log[SIDE_A][i])
+          if (rx_log[SIDE_A][i].hdr[7:4] inside {MSG_CPL_RD, MSG_CPL_WR}) cpls.push_back(rx_log[SIDE_A][i]);
+        if ((!shape.write || !shape.posted) && cpls.size() == 0)
+          tl_error($sformatf("no completion received at A, pass %0d, %s", pass, shape_text(shape)));
+        if (shape.write && cpls.size() != 0) begin
+          if (lat_b.size() == 0) tl_error($sformatf("no BVALID at A, pass %0d, %s", pass, shape_text(shape)));
+          else lat_judge(p, lat_b[0] - cpls[cpls.size() - 1].stop, $sformatf("pass %0d, %s", pass, shape_text(shape)));
+        end
+        foreach (cpls[i]) begin
+          if (shape.write) break;
+          beat = cpls[i].hdr[35:32];
+          if (beat >= lat_r.size()) begin
+            tl_error($sformatf("completion %0d at A without its R beats, pass %0d, %s", i, pass, shape_text(shape)));
+            break;
+          end
+          if (beat > 0 && lat_r[beat - 1] > cpls[i].stop) begin
+            lat_skipped[p]++;
+            continue;
+          end
+          lat_judge(p, lat_r[beat] - cpls[i].stop, $sformatf("pass %0d, %s, completion of %0d slots from beat %0d",
+                                                             pass, shape_text(shape), cpls[i].hdr[3:0] + 1, beat));
+        end
+      end
+    end
+
+    for (int i = 1; i < PATHS; i += 2) begin
+      $display("MEASURE rxlat_shapes_%s %0d cycles (limit %0d) over %0d paths, %0d behind earlier traffic",
+               lat_names[i], lat_worst[i], LATENCY_LIMIT, lat_measured[i], lat_skipped[i]);
+      if (lat_measured[i] == 0) tl_error($sformatf("no %s path measured", lat_names[i]));
+    end
+    mgr_w_first[SIDE_A] = 1'b0;
+    for (int s = 0; s < SIDES; s++) stream_repack[s] = 1'b0;
+    wait_quiet(20000);
+    finish_test();
   endtask

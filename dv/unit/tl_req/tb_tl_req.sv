@@ -1054,6 +1054,12 @@ module tb_tl_req;
         automatic int rest = cpl_msg.size() - first;
         if (cpl_pos == 0) mb.hdr = cpl_msg[0];
         mb.count = 3'((rest > 4) ? 4 : rest);
+
+        // The receiver can end the sop beat of 5 to 7 data slots early, once
+        // the rest fits in one beat
+        if (cpl_pos == 0 && rest inside {[5 : 7]} && chance(50)) begin
+          mb.count = 3'(rest - 4 + int'($urandom % (8 - rest)));
+        end
         for (int s = 0; s < 4; s++) begin
           if (first + s < cpl_msg.size()) mb.slots[s] = cpl_msg[first+s];
         end

@@ -335,6 +335,8 @@ module tb_tl_rx;
 
   stream_slot_t stream_q[$];
   longint       accepted_at[MAX_MSGS];
+  longint       delivered_at[MAX_MSGS];
+  longint       offered_at[MAX_MSGS];
   bit           beat_pending;
   bit           abort_next;
   int           full_beat_pct;
@@ -471,6 +473,7 @@ module tb_tl_rx;
       return;
     end
     exp = exp_q.pop_front();
+    delivered_at[exp.id] = longint'(cycle);
     if (got.size() != exp.nslots) begin
       fail($sformatf("%s message %0d has %0d slots, expected %0d", klass, exp.id, got.size(),
                      exp.nslots));
@@ -496,8 +499,12 @@ module tb_tl_rx;
     end
     if (beat.sop == in_msg) fail($sformatf("%s sop %0b inside message %0b", klass, beat.sop, in_msg));
 
-    // Every beat but the last carries four slots behind the header
-    if (!beat.eop && beat.count != 4) begin
+    // Every beat but the last carries four slots behind the header, except
+    // the first beat of a completion of 6 to 8 slots, which can end where the
+    // rest of the completion fits in one beat
+    if (!beat.eop && beat.count != 4 && !(klass == "CPL" && beat.sop
+        && int'(beat.hdr[3:0]) inside {[5 : 7]} && int'(beat.hdr[3:0]) - int'(beat.count) <= 4))
+    begin
       fail($sformatf("%s beat of %0d slots before the end of its message", klass, beat.count));
     end
     if (beat.sop) begin
@@ -536,6 +543,7 @@ module tb_tl_rx;
                      exp_q[0].id));
     end
     latency = longint'(cycle) - accepted_at[exp_q[0].txn_last];
+    offered_at[exp_q[0].id] = longint'(cycle);
     if (exp_q[0].txn_first) begin
       if (latency < latency_min) latency_min = latency;
       if (latency > latency_max) latency_max = latency;
@@ -690,6 +698,8 @@ module tb_tl_rx;
     msg.txn_last = msg.id;
     msg.stamp  = '0;
     accepted_at[msg.id] = -1;
+    delivered_at[msg.id] = -1;
+    offered_at[msg.id] = -1;
     return msg;
   endfunction
 
@@ -1083,6 +1093,103 @@ module tb_tl_rx;
     $display("MEASURE %s latency min %0d max %0d over %0d requests", test_name, latency_min,
              latency_max, latency_runs);
     if (latency_max > 2) fail($sformatf("latency %0d above 2 cycles", latency_max));
+  endtask
+
+  // Completions of 0 to 8 data slots and one-chunk requests of 0 to 8 data
+  // slots, each alone, with its header at every slot of a full receive beat
+  // and then in beats of 1 to 4 slots. The slots ahead of the header carry no
+  // start mark, or with behind_credit a credit update starts the beat. Of the
+  // four cycles from the last slot at rx_axis to the first RVALID or BVALID
+  // the requester takes three, so a completion's last beat must be taken in
+  // the cycle after that slot. Requests are held to the two cycles of
+  // rx_latency when alone, and only reported behind a credit update.
+  task automatic test_shape_latency(input bit behind_credit);
+    int worst_cpl;
+    int worst_req;
+    int cases;
+    p_ready_pct = 100;
+    np_ready_pct = 100;
+    idle_pct = 0;
+    worst_cpl = 0;
+    worst_req = 0;
+    cases = 0;
+    bring_up();
+    for (int round = 0; round < (behind_credit ? 1 : 8); round++) begin
+      full_beat_pct = (round == 0) ? 100 : 0;
+      for (int lead = int'(behind_credit); lead < 4; lead++) begin
+        for (int kind = 0; kind < 5; kind++) begin
+          for (int data = 0; data <= 8; data++) begin
+            msg_t msg;
+            logic [3:0] mtype;
+            longint latency;
+            int limit;
+            if ((kind == 1 || kind == 4) != (data == 0)) continue;
+            case (kind)
+              0: mtype = MSG_CPL_RD;
+              1: mtype = MSG_CPL_WR;
+              2: mtype = MSG_P_WR;
+              3: mtype = MSG_NP_WR;
+              default: mtype = MSG_NP_RD;
+            endcase
+            msg = new_msg(mtype, 1 + data);
+            msg.slots[0] = make_hdr(mtype, 1 + data, kind == 2 ? 0 : rnd(0, 63), 0, data, 1'b1,
+                                    3'd4, 2'd1);
+            fill_data(msg);
+
+            wait_quiet();
+            for (int slot = 0; slot < lead; slot++) begin
+              if (slot == 0 && behind_credit) begin
+                msg_t credit;
+                credit = new_msg(MSG_CREDIT, 1);
+                credit.slots[0] = make_hdr(MSG_CREDIT, 1, 0, 0, 0, 1'b0, 3'd0, 2'd0);
+                send(credit, 1'b0);
+              end else begin
+                stream_q.push_back('{data: {$urandom, $urandom, $urandom, $urandom}, id: msg.id,
+                                     first: 1'b0, last: 1'b0, cut: 1'b0});
+              end
+            end
+            send(msg, 1'b1);
+            wait_quiet();
+            cases++;
+
+            if (kind < 2) begin
+              latency = delivered_at[msg.id] - accepted_at[msg.id];
+              limit = 1;
+              if (latency > worst_cpl) worst_cpl = int'(latency);
+            end else begin
+              latency = offered_at[msg.id] - accepted_at[msg.id];
+              limit = 2;
+              if (latency > worst_req) worst_req = int'(latency);
+            end
+            if (accepted_at[msg.id] < 0 || latency < 1
+                || (latency > limit && (kind < 2 || !behind_credit))) begin
+              fail($sformatf("type %h of %0d slots, %0d slots after a beat start, %s beats: %0d cycles from its last slot, limit %0d",
+                             mtype, 1 + data, lead, round == 0 ? "full" : "random",
+                             latency, limit));
+            end
+          end
+        end
+      end
+    end
+
+    // Completions longer than nine slots, which the requester drops, can still
+    // close two beats in one cycle, here beside a write completion
+    full_beat_pct = 100;
+    for (int data = 9; data <= 15 && !behind_credit; data++) begin
+      msg_t msg;
+      msg_t answer;
+      wait_quiet();
+      msg = new_msg(MSG_CPL_RD, 1 + data);
+      msg.slots[0] = make_hdr(MSG_CPL_RD, 1 + data, rnd(0, 63), 0, 8, 1'b1, 3'd4, 2'd1);
+      fill_data(msg);
+      answer = new_msg(MSG_CPL_WR, 1);
+      answer.slots[0] = make_hdr(MSG_CPL_WR, 1, rnd(0, 63), 0, 0, 1'b1, 3'd0, 2'd0);
+      send(msg, 1'b0);
+      send(answer, 1'b0);
+    end
+    final_checks(1'b1);
+    $display("MEASURE %s worst completion %0d cycles, worst request %0d cycles over %0d messages",
+             test_name, worst_cpl, worst_req, cases);
   endtask
 
   // Messages that a session that is down drops
@@ -1813,6 +1920,8 @@ module tb_tl_rx;
     else if (test_name == "rx_dropped_write") test_dropped_write();
     else if (test_name == "rx_enable_quiet") test_enable_quiet();
     else if (test_name == "rx_down_data") test_down_data();
+    else if (test_name == "rx_shape_latency") test_shape_latency(1'b0);
+    else if (test_name == "rx_shape_latency_packed") test_shape_latency(1'b1);
     else fail("unknown test");
 
     if (errors == 0) $display("PASS %s", test_name);
