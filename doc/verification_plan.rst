@@ -688,18 +688,17 @@ Each open issue is listed below with its reason. The list is kept equal to
      - With ``CPL_TIMEOUT`` 0 a lost completion holds its own burst and, as
        completions of one ID are returned in issue order, every later answer
        of that ID until the session ends
-   * - Two completion beats in one receive cycle
-     - A read completion of 5 to 7 data slots whose last slot arrives in the
-       beat after its header's reaches ``RVALID`` 5 cycles after that slot,
-       past the 4-cycle bound of the specification, section 7.5. The runs
-       ``tl/latency_cpl_shapes`` and ``tl/latency_shapes_rx`` show it for
-       reads of 5 to 7 beats of 4 or 16 bytes and 3 beats of 32 bytes
-   * - Message starts ahead of a completion
-     - A completion whose header follows 1 to 3 other message starts in its
-       beat reaches ``RVALID`` or ``BVALID`` one cycle later per start, up
-       to 7 cycles, past the bound of the specification, section 7.5, which
-       does not exempt the parser's cycle per further start of section 6.3.
-       The run ``tl/latency_cpl_starts`` shows it
+   * - Completion behind another start in one receive beat
+     - The receive parser takes one message start a cycle (specification,
+       section 6.3). A completion whose header follows other message starts
+       in its receive beat, or that ends in a receive beat in which an
+       earlier message starts (a credit update packed ahead of a write
+       completion, or a completion of one or two data slots), reaches the
+       requester a cycle later per start. Its first ``RVALID`` or ``BVALID``
+       then comes up to 7 cycles after its last slot, past the 4-cycle bound
+       of section 7.5. The runs ``tl/latency_cpl_starts`` and
+       ``unit/tl_rx/rx_shape_latency_packed`` show it, and the requests of
+       the latter take the same cycle, which is reported and not checked
    * - Width crossing cost
      - A request retargeted by a narrower crossing request is repeated at
        the winning width, one more round trip per crossing. The stall of
@@ -1018,6 +1017,10 @@ The tests are listed below. Each is one line of ``dv/tl/tests.txt``.
      - The bounds of section 7.5 that start at ``rx_axis`` over the same
        shapes and reads of 1 to 7 beats of 16 bytes, every completion of a
        read measured after R has returned the earlier beats
+   * - ``rxlat_shapes``
+     - The same bounds over reads of 1 to 8 data slots a completion and
+       one-chunk writes of 1 to 8 data slots, each alone, in receive beats of
+       four slots and then of 1 to 4 slots
    * - ``np_split_malformed``
      - A malformed NP_RD lands between the two chunks of the first, third or
        last transaction of a 64-beat non-posted INCR write, so the far end
