@@ -875,11 +875,9 @@ queue, the write's last W beat is taken only once that chunk is queued,
 possibly in the next session, and later writes of every ID wait behind it.
 This cannot deadlock, because the chunk waits for nothing but the P queue. A
 burst accepted while the session is down is answered locally even if the
-session comes up before it reaches the head of the requester. A posted burst
-accepted while it is up is carried, and its chunks enter the transmit P queue
-even while the session is down, to be sent in the next session (section 8.2).
-Any other burst accepted while it is up is carried if the session is still up,
-or up again, when the burst reaches the head, and answered locally otherwise.
+session comes up before it reaches the head of the requester. A burst accepted
+while it is up is carried if the session is still up, or up again, when the
+burst reaches the head, and answered locally otherwise (section 8.2).
 
 Requests and completions received while the session is down are dropped and
 counted as ``NO_SESSION``, and so are their data chunks, which then continue

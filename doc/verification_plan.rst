@@ -1048,9 +1048,10 @@ The tests are listed below. Each is one line of ``dv/tl/tests.txt``.
        is never sent, and every transaction of the burst lands except one
        whose first chunk alone was sent before the end
    * - ``b_order_down_queued``
-     - As above, with the later write posted and accepted before the end
-       behind the burst. It is answered ``OKAY`` after the burst and sent
-       once in the next session
+     - As above, with the later write accepted before the end behind the
+       burst. It is answered after the burst, with ``SLVERR`` and never sent
+       when the burst was answered while the session was down, and otherwise
+       also ``OKAY`` and sent once in the next session
    * - ``b_order_down_random_enable``, ``b_order_down_random_link``,
        ``b_order_down_random_reset``
      - Writes of three IDs (long posted bursts with a strobe slot in half
@@ -1143,6 +1144,11 @@ one place. The bench uses the readings below.
      - No bound is given for a read's answer "at once" or for a write's wait
        behind the earlier writes of its ID, so the delay is reported and not
        checked
+   * - Head of the requester (section 8.3)
+     - A write reaches the head no earlier than the last W beat of the write
+       before it and no later than that write's answer. A write queued
+       behind a burst answered while the session is down is therefore
+       answered locally
    * - Quiet time after ``CTRL.ENABLE`` is set (section 8.1)
      - The session is down throughout, so the random order runs take a
        request accepted then as accepted while down
