@@ -739,7 +739,11 @@ Each open issue is listed below with its reason. The list is kept equal to
        answered ``SLVERR`` (design-review row T19). ``tl/p_burst_down`` and
        ``tl/rv_posted_cut_down`` fail for this reason, as do seeds 3005 and
        3013 of a sweep of ``tl/session_drop``. The specification needs a rule
-       for the chunks that do not fit
+       for the chunks that do not fit. A posted write accepted before the end
+       and reaching the head of the requester with the session down is also
+       carried into the queue and answered ``OKAY``, not answered locally as
+       section 8.3 states, which ``tl/b_order_down_queued`` shows in the rounds
+       where the burst ahead of it is answered while the session is down
    * - Two cover points of the transaction layer not reached
      - ``c_lost_behind_held`` (the lost count limited by the posted messages
        sent in the session) and ``c_offered_taken_late`` (a message offered
