@@ -654,6 +654,18 @@ known failure.
      - The bound now also counts from the start of the last credit update
        (section 13).
      - ``tl_sys/idle_standby``, ``tl_sys/idle_standby_posted``
+   * - T22
+     - A long posted burst of one ID is cut by a session end, and its last
+       chunk waits for room in the transmit P queue, which holds the chunks
+       kept for the next session. A write of the same ID accepted while the
+       session is down is answered ``SLVERR`` at once, ahead of the burst's
+       ``OKAY``, against the B order per ID of section 5.2.
+     - Wrong answer
+     - A write answered locally now waits for the answers of the earlier
+       writes of its ID (section 8.3).
+     - ``tl/b_order_down_posted``, ``tl/b_order_down_np``,
+       ``tl/b_order_down_random_enable``, ``tl/b_order_down_random_link``,
+       ``unit/tl_req/posted_held_down``
 
 The review also listed points on which the specification gives no rule that
 verification needs: the event of setting ``CTRL.ENABLE`` and an init received
