@@ -2792,7 +2792,6 @@
 
   // ===========================================================================
   // B order of one AWID across a session end
-  // ====================================================================
   // ===========================================================================
   localparam int unsigned ORDER_ID     = 0;
   localparam int unsigned ORDER_CUT    = 80;
@@ -3197,7 +3196,8 @@
     if (hits == 0) tl_error("no session end met a posted burst in its data, so the run checks nothing of the rule");
     finish_test(1'b0);
   endtask
-=======
+
+  // ===========================================================================
   // Receive latency over chunk lengths and beat alignments
   // ===========================================================================
   // Reads of 1 to 8 data slots a completion and one-chunk writes of 1 to 8
