@@ -131,14 +131,11 @@ def main():
             rel = bench.relative_to(ROOT / "dv")
             runs = read_tests(bench, tags, only)
             if not ok:
+                # A listed failure is expected of its run, never of the build
                 for name, _ in runs:
                     key = f"{rel}/{name}"
-                    if key in known:
-                        expected += 1
-                        print(f"XFAIL {key}: build failed ({known[key]})")
-                    else:
-                        failed += 1
-                        print(f"FAIL  {key}: build failed, see {os.path.relpath(log, ROOT)}")
+                    failed += 1
+                    print(f"FAIL  {key}: build failed, see {os.path.relpath(log, ROOT)}")
                 continue
             jobs_run = {pool.submit(run, bench, build_root / bench.name / "obj", n, a, args.timeout,
                                     args.coverage): n
