@@ -142,7 +142,7 @@ The table below gives the latest result of every make target.
 | `make mutants` | yes | 55 of 60 killed, four proved equivalent, one (M53) waived on its reason |
 | `make model` | no | The init model passed after its width rules changed (8,431,695 states, 189 s). The replay and transaction-layer models passed when last run (Poissy-LL Model Check, sections 3 and 7.3) and have not changed since |
 | `make synth` | no | 169,411 cells, no failing path, no path through a unit (below) |
-| `make synth-tl` | no | Transaction layer: 392,614 cells, no failing path, no path through a unit |
+| `make synth-tl` | no | Transaction layer: 389,065 cells, no failing path, no path through a unit |
 | `make pnr` | no | 9 of 11 units clean, 2 not finished (below) |
 | `make gatesim` | no | PASS, two netlist instances, 300 messages each way with a width change |
 
@@ -299,18 +299,18 @@ delay, except where the run is in `dv/tl`.
 | AR or AW handshake to first slot at `tx_axis` | at most 4 cycles | 4 | `tl_sys/latency` |
 | Last request slot at `rx_axis` to `ARVALID` or `AWVALID` | at most 4 cycles | 3 | `tl_sys/latency` |
 | Last R beat to first completion slot at `tx_axis` | at most 4 cycles | 4 | `tl_sys/latency` |
-| Last completion slot at `rx_axis` to `RVALID` or `BVALID` | at most 4 cycles | 4 | `tl_sys/latency` |
+| Last completion slot at `rx_axis` to `RVALID` or `BVALID` | at most 4 cycles | 4, and up to 7 behind other message starts in its receive beat (known issue) | `tl_sys/latency`, `tl/latency_cpl_starts` |
 | Units but the registers gated after the last response or message | within 16 cycles | 0 to 3 | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
 | Messages after the traffic stops | at most one credit update | 0 | `tl_sys/idle_standby` |
 | Link standby after the last response, end A and B | report | 294 to 319 and 338 to 363 cycles | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
 | Mixed traffic both ways with byte errors, flit corruption, a width change and standby | no loss, duplicate, ordering violation or hang | none | `tl_sys/mixed_noisy` |
 
 `make synth-tl` (outside CI) synthesized the whole layer for ASAP7 with its
-RAM banks in fakeram and fakeregfile macros: 392,614 cells, worst setup slack
-+693.1 ps and worst hold slack +54.1 ps at the slow corner (+1,399.4 ps and
+RAM banks in fakeram and fakeregfile macros: 389,065 cells, worst setup slack
++636.1 ps and worst hold slack +54.1 ps at the slow corner (+1,381.5 ps and
 +0.4 ps at the fast corner) with the 3,000 ps clock, before placement. The
-worst path runs from `rx_axis_tvalid_i` into the write enable of the receive
-P queue's RAM, and its report lists no timed path that enters and leaves one
+worst path runs from `rx_axis_tvalid_i` into the write data of the receive
+NP queue's RAM, and its report lists no timed path that enters and leaves one
 unit.
 
 `make elab` checks the layer as it checks the link. `make coverage` measures
@@ -327,6 +327,8 @@ The transaction layer's open items are listed in the Poissy-LL Verification
 Plan, section 6 (Known issues), and the runs that fail in
 `dv/known_failures.txt`. In short: the layer has no layout, a posted burst
 longer than the transmit P queue stalls the write port while the session is
-down, a long wait behind a stalled class can pass the stamp range and stop
+down, a completion behind other message starts in its receive beat reaches
+`RVALID` or `BVALID` up to 3 cycles past its bound, a long wait behind a
+stalled class can pass the stamp range and stop
 that class, posted writes kept across a session end can land after a lost
 one, and several points of the session rules are open in the specification.
