@@ -765,9 +765,9 @@ Each open issue is listed below with its reason. The list is kept equal to
        open. Link drops without a reset and ``CTRL.ENABLE`` cuts are run
        only in ``dv/tl``
    * - CI time
-     - ``.ci/run`` took 36 minutes on the 8-core build host while a layout,
-       ``make synth-tl`` and other tests ran beside it, and its processor
-       time was not measured. An earlier run on the same host took 84 minutes
+     - ``.ci/run`` took 34 minutes on the 8-core build host, with
+       ``make synth-tl`` running beside it for its first ten minutes, and its
+       processor time was not measured. An earlier run on the same host took 84 minutes
        of processor time to the end of ``make coverage``, so on a 2-core
        machine it needs about an hour, above the half-hour aim and inside the
        two-hour limit. The transaction
