@@ -1063,7 +1063,7 @@ set. The sources are listed below.
 -------------
 
 Counter k is at offset 0x100 + 4k and counts the event below, once per cycle
-in which the event occurs (``P_LOST`` adds its count).
+in which the event occurs (``CPL_RECEIVED`` and ``P_LOST`` add their counts).
 
 .. list-table::
    :header-rows: 1
@@ -1089,7 +1089,8 @@ in which the event occurs (``P_LOST`` adds its count).
      - NP message taken into the receive queue
    * - 5
      - CPL_RECEIVED
-     - Completion passed to the requester
+     - Completion passed to the requester, up to one read and one write
+       completion a cycle
    * - 6
      - TXN_DONE
      - B handshake, or R handshake with ``RLAST``, at the subordinate port

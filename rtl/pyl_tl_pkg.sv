@@ -271,7 +271,7 @@ package pyl_tl_pkg;
     logic               cpl_sent;
     logic               p_received;
     logic               np_received;
-    logic               cpl_received;
+    logic [1:0]         cpl_received;
     logic               txn_done;
     logic               slverr;
     logic               decerr;
@@ -304,11 +304,12 @@ package pyl_tl_pkg;
     logic [COUNT_W-1:0] p_lost_count;
   } tx_events_t;
 
+  // A read and a write completion can be passed in one cycle
   typedef struct packed {
-    logic p_received;
-    logic np_received;
-    logic cpl_received;
-    logic no_session;
+    logic       p_received;
+    logic       np_received;
+    logic [1:0] cpl_received;
+    logic       no_session;
     logic aborted;
     logic malformed;
     logic overdraw;

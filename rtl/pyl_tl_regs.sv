@@ -55,7 +55,8 @@ module pyl_tl_regs
   localparam int unsigned IRQ_PROTO_ERR = 4;
   localparam int unsigned IRQ_P_LOST = 5;
 
-  // Counter of the lost posted messages, which adds a count
+  // Counters that add a count
+  localparam int unsigned C_CPL_RECEIVED = 5;
   localparam int unsigned C_P_LOST = 15;
 
   // ===========================================================================
@@ -130,7 +131,7 @@ module pyl_tl_regs
     events_i.decerr,
     events_i.slverr,
     events_i.txn_done,
-    events_i.cpl_received,
+    |events_i.cpl_received,
     events_i.np_received,
     events_i.p_received,
     events_i.cpl_sent,
@@ -179,6 +180,8 @@ module pyl_tl_regs
       end
       if (counter == C_P_LOST) begin
         if (events_i.p_lost) counter_d[counter] += COUNTER_W'(events_i.p_lost_count);
+      end else if (counter == C_CPL_RECEIVED) begin
+        counter_d[counter] += COUNTER_W'(events_i.cpl_received);
       end else begin
         counter_d[counter] += COUNTER_W'(increment[counter]);
       end

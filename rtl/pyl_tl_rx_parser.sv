@@ -65,7 +65,7 @@ module pyl_tl_rx_parser
 
     output logic p_received_o,
     output logic np_received_o,
-    output logic cpl_received_o,
+    output logic [1:0] cpl_received_o,
     output logic no_session_o,
     output logic aborted_o,
     output logic malformed_o,
@@ -709,7 +709,7 @@ module pyl_tl_rx_parser
 
   assign p_received_o = p_received_q;
   assign np_received_o = np_received_q;
-  assign cpl_received_o = cpl_received_q;
+  assign cpl_received_o = {1'b0, cpl_received_q};
   assign no_session_o = no_session_q;
   assign aborted_o = aborted_q;
   assign malformed_o = malformed_q;
