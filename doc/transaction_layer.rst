@@ -1269,12 +1269,15 @@ two beats, so every stream between units carries 128-byte chunks at one chunk
 in two cycles, above the link's rate. The beats of one message are offered on
 consecutive cycles, with valid high from the ``sop`` beat to the ``eop`` beat. The ``stamp`` is set on the ``sop`` beat
 of NP messages to the completer and of completions to the requester.
-``abort`` is set only on an ``eop`` beat of the completion stream to the
+``abort`` is set only on an ``eop`` beat of the read completion stream to the
 requester, and tells it to discard the message. A message that a unit has
 started on a stream is always finished, also after a session end, and the
 receiving unit drops what section 8.2 drops.
 
-The completion stream to the requester differs in two ways. Its beats are
+Completions reach the requester on two streams, ``rd_cpl`` for ``CPL_RD``
+and ``wr_cpl`` for ``CPL_WR``, so that a read and a write completion of one
+receive beat are passed in the same cycle. A write completion is one beat. The
+read completion stream differs from the others in two ways. Its beats are
 offered as their slots arrive at ``rx_axis``, and the ``sop`` beat of a
 completion of 6 to 8 slots ends with the receive beat after which the rest of
 the completion fits in one beat, so the completion's last receive beat gives
@@ -1303,8 +1306,9 @@ data.
      - ``cpl_*``: completion messages for the CPL queue
    * - ``pyl_tl_rx``
      - ``pyl_tl_req``
-     - ``cpl_*``: completions with their stamp. The requester keeps its ready
-       high out of reset and takes a beat every cycle
+     - ``rd_cpl_*`` and ``wr_cpl_*``: read and write completions with their
+       stamp. The requester keeps both readies high out of reset and takes a
+       beat of each stream every cycle
    * - ``pyl_tl_rx``
      - ``pyl_tl_cpl``
      - ``p_*`` and ``np_*``: messages read out of the receive queues, with
