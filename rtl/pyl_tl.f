@@ -12,9 +12,12 @@ rtl/pyl_tl_req_wr_ids.sv
 rtl/pyl_tl_req_wr.sv
 rtl/pyl_tl_req_rd.sv
 rtl/pyl_tl_req_np.sv
+rtl/pyl_tl_req_room.sv
 rtl/pyl_tl_req_tags.sv
 rtl/pyl_tl_req_cpl.sv
+rtl/pyl_tl_req_cpl_wr.sv
 rtl/pyl_tl_req_resp.sv
+rtl/pyl_tl_req_resp_b.sv
 rtl/pyl_tl_req.sv
 rtl/pyl_tl_tx_queue.sv
 rtl/pyl_tl_tx_credit.sv

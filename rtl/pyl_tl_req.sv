@@ -34,10 +34,13 @@ module pyl_tl_req
     input  logic      np_ready_i,
     output msg_beat_t np_beat_o,
 
-    // Completions from the receiver
-    input  logic      cpl_valid_i,
-    output logic      cpl_ready_o,
-    input  msg_beat_t cpl_beat_i,
+    // Read and write completions from the receiver
+    input  logic      rd_cpl_valid_i,
+    output logic      rd_cpl_ready_o,
+    input  msg_beat_t rd_cpl_beat_i,
+    input  logic      wr_cpl_valid_i,
+    output logic      wr_cpl_ready_o,
+    input  msg_beat_t wr_cpl_beat_i,
 
     input logic [  STAMP_W-1:0] p_done_i,
     input logic                 session_up_i,
@@ -91,23 +94,36 @@ module pyl_tl_req
   tag_t                           append_tag;
   logic                           np_idle;
 
-  tag_t                           lk_tag;
-  logic       [              1:0] lk_state;
-  logic                           lk_rx_done;
-  tag_info_t                      lk_info;
-  logic       [              4:0] lk_received;
-  cbuf_addr_t                     lk_base;
-  logic                           ik_active;
-  tag_t                           ik_tag;
-  logic                           up_valid;
-  tag_t                           up_tag;
-  logic       [              3:0] up_beat;
-  logic       [              4:0] up_nbeats;
-  logic                           up_last;
-  logic       [      STAMP_W-1:0] up_stamp;
-  logic       [2*CHUNK_SLOTS-1:0] up_resp;
-  logic                           late_last;
-  tag_t                           late_tag;
+  tag_t                           rd_lk_tag;
+  logic       [              1:0] rd_lk_state;
+  logic                           rd_lk_rx_done;
+  tag_info_t                      rd_lk_info;
+  logic       [              4:0] rd_lk_received;
+  cbuf_addr_t                     rd_lk_base;
+  logic                           rd_ik_active;
+  tag_t                           rd_ik_tag;
+  logic                           rd_up_valid;
+  tag_t                           rd_up_tag;
+  logic       [              3:0] rd_up_beat;
+  logic       [              4:0] rd_up_nbeats;
+  logic                           rd_up_last;
+  logic       [      STAMP_W-1:0] rd_up_stamp;
+  logic       [2*CHUNK_SLOTS-1:0] rd_up_resp;
+  logic                           rd_late_last;
+  tag_t                           rd_late_tag;
+
+  tag_t                           wr_lk_tag;
+  logic       [              1:0] wr_lk_state;
+  logic                           wr_lk_rx_done;
+  tag_info_t                      wr_lk_info;
+  logic                           wr_ik_active;
+  tag_t                           wr_ik_tag;
+  logic                           wr_up_valid;
+  tag_t                           wr_up_tag;
+  logic       [      STAMP_W-1:0] wr_up_stamp;
+  logic       [              1:0] wr_up_resp;
+  logic                           wr_late_last;
+  tag_t                           wr_late_tag;
 
   tag_t                           rs_tag;
   tag_info_t                      rs_info;
@@ -122,14 +138,30 @@ module pyl_tl_req
   logic                           res_done;
   res_t                           res_done_idx;
 
-  logic                           arr_valid;
-  logic                           arr_ready;
-  arrive_t                        arr;
-  cbuf_addr_t                     arr_base;
-  logic                           arr_empty;
-  logic                           new_valid;
-  arrive_t                        new_entry;
-  logic                           new_take;
+  tag_t                           bs_tag;
+  tag_info_t                      bs_info;
+  logic       [              4:0] bs_received;
+  logic                           bs_answered;
+  logic       [      STAMP_W-1:0] bs_stamp;
+  logic       [              1:0] bs_resp;
+  logic                           bs_done;
+  tag_t                           bs_done_tag;
+
+  logic                           rd_arr_valid;
+  logic                           rd_arr_ready;
+  arrive_t                        rd_arr;
+  cbuf_addr_t                     rd_arr_base;
+  logic                           rd_arr_empty;
+  logic                           rd_new_valid;
+  arrive_t                        rd_new;
+  logic                           rd_new_take;
+  logic                           wr_arr_valid;
+  logic                           wr_arr_ready;
+  arrive_t                        wr_arr;
+  logic                           wr_arr_empty;
+  logic                           wr_new_valid;
+  arrive_t                        wr_new;
+  logic                           wr_new_take;
   logic       [       DATA_W-1:0] lead;
 
   logic       [   CBUF_BANKS-1:0] cbuf_wr_en;
@@ -140,16 +172,22 @@ module pyl_tl_req
   slot_t                          cbuf_rd_data    [CBUF_BANKS];
 
   logic                           timeout;
-  logic                           unexpected;
-  logic                           txn_done;
-  logic                           slverr;
-  logic                           decerr;
+  logic                           rd_unexpected;
+  logic                           wr_unexpected;
+  logic                           r_txn_done;
+  logic                           r_slverr;
+  logic                           r_decerr;
+  logic                           b_txn_done;
+  logic                           b_slverr;
+  logic                           b_decerr;
   logic                           wr_busy;
   logic                           rd_busy;
   logic                           np_busy;
   logic                           tags_busy;
-  logic                           cpl_busy;
-  logic                           resp_busy;
+  logic                           rd_cpl_busy;
+  logic                           wr_cpl_busy;
+  logic                           r_busy;
+  logic                           b_busy;
 
   // ===========================================================================
   // Write intake and chunker
@@ -265,23 +303,35 @@ module pyl_tl_req
       .append_valid_i  (append_valid),
       .append_tag_i    (append_tag),
       .np_idle_i       (np_idle),
-      .lk_tag_i        (lk_tag),
-      .lk_state_o      (lk_state),
-      .lk_rx_done_o    (lk_rx_done),
-      .lk_info_o       (lk_info),
-      .lk_received_o   (lk_received),
-      .lk_base_o       (lk_base),
-      .ik_active_i     (ik_active),
-      .ik_tag_i        (ik_tag),
-      .up_valid_i      (up_valid),
-      .up_tag_i        (up_tag),
-      .up_beat_i       (up_beat),
-      .up_nbeats_i     (up_nbeats),
-      .up_last_i       (up_last),
-      .up_stamp_i      (up_stamp),
-      .up_resp_i       (up_resp),
-      .late_last_i     (late_last),
-      .late_tag_i      (late_tag),
+      .rd_lk_tag_i     (rd_lk_tag),
+      .rd_lk_state_o   (rd_lk_state),
+      .rd_lk_rx_done_o (rd_lk_rx_done),
+      .rd_lk_info_o    (rd_lk_info),
+      .rd_lk_received_o(rd_lk_received),
+      .rd_lk_base_o    (rd_lk_base),
+      .rd_ik_active_i  (rd_ik_active),
+      .rd_ik_tag_i     (rd_ik_tag),
+      .rd_up_valid_i   (rd_up_valid),
+      .rd_up_tag_i     (rd_up_tag),
+      .rd_up_beat_i    (rd_up_beat),
+      .rd_up_nbeats_i  (rd_up_nbeats),
+      .rd_up_last_i    (rd_up_last),
+      .rd_up_stamp_i   (rd_up_stamp),
+      .rd_up_resp_i    (rd_up_resp),
+      .rd_late_last_i  (rd_late_last),
+      .rd_late_tag_i   (rd_late_tag),
+      .wr_lk_tag_i     (wr_lk_tag),
+      .wr_lk_state_o   (wr_lk_state),
+      .wr_lk_rx_done_o (wr_lk_rx_done),
+      .wr_lk_info_o    (wr_lk_info),
+      .wr_ik_active_i  (wr_ik_active),
+      .wr_ik_tag_i     (wr_ik_tag),
+      .wr_up_valid_i   (wr_up_valid),
+      .wr_up_tag_i     (wr_up_tag),
+      .wr_up_stamp_i   (wr_up_stamp),
+      .wr_up_resp_i    (wr_up_resp),
+      .wr_late_last_i  (wr_late_last),
+      .wr_late_tag_i   (wr_late_tag),
       .rs_tag_i        (rs_tag),
       .rs_info_o       (rs_info),
       .rs_received_o   (rs_received),
@@ -294,14 +344,29 @@ module pyl_tl_req
       .rs_done_tag_i   (rs_done_tag),
       .res_done_i      (res_done),
       .res_done_idx_i  (res_done_idx),
-      .arr_valid_o     (arr_valid),
-      .arr_ready_i     (arr_ready),
-      .arr_o           (arr),
-      .arr_base_o      (arr_base),
-      .arr_empty_o     (arr_empty),
-      .new_valid_o     (new_valid),
-      .new_o           (new_entry),
-      .new_take_i      (new_take),
+      .bs_tag_i        (bs_tag),
+      .bs_info_o       (bs_info),
+      .bs_received_o   (bs_received),
+      .bs_answered_o   (bs_answered),
+      .bs_stamp_o      (bs_stamp),
+      .bs_resp_o       (bs_resp),
+      .bs_done_i       (bs_done),
+      .bs_done_tag_i   (bs_done_tag),
+      .rd_arr_valid_o  (rd_arr_valid),
+      .rd_arr_ready_i  (rd_arr_ready),
+      .rd_arr_o        (rd_arr),
+      .rd_arr_base_o   (rd_arr_base),
+      .rd_arr_empty_o  (rd_arr_empty),
+      .rd_new_valid_o  (rd_new_valid),
+      .rd_new_o        (rd_new),
+      .rd_new_take_i   (rd_new_take),
+      .wr_arr_valid_o  (wr_arr_valid),
+      .wr_arr_ready_i  (wr_arr_ready),
+      .wr_arr_o        (wr_arr),
+      .wr_arr_empty_o  (wr_arr_empty),
+      .wr_new_valid_o  (wr_new_valid),
+      .wr_new_o        (wr_new),
+      .wr_new_take_i   (wr_new_take),
       .local_wr_valid_i(np_local_valid || wr_local_valid),
       .local_wr_ready_o(np_local_ready),
       .local_wr_i      (np_local_valid ? np_local : wr_local),
@@ -314,38 +379,38 @@ module pyl_tl_req
   );
 
   // ===========================================================================
-  // Completion intake and buffer
+  // Read completion intake and buffer
   // ===========================================================================
-  pyl_tl_req_cpl u_cpl (
+  pyl_tl_req_cpl u_rd_cpl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .session_up_i (session_up_i),
-      .cpl_valid_i  (cpl_valid_i),
-      .cpl_ready_o  (cpl_ready_o),
-      .cpl_beat_i   (cpl_beat_i),
-      .lk_tag_o     (lk_tag),
-      .lk_state_i   (lk_state),
-      .lk_rx_done_i (lk_rx_done),
-      .lk_info_i    (lk_info),
-      .lk_received_i(lk_received),
-      .lk_base_i    (lk_base),
-      .ik_active_o  (ik_active),
-      .ik_tag_o     (ik_tag),
-      .up_valid_o   (up_valid),
-      .up_tag_o     (up_tag),
-      .up_beat_o    (up_beat),
-      .up_nbeats_o  (up_nbeats),
-      .up_last_o    (up_last),
-      .up_stamp_o   (up_stamp),
-      .up_resp_o    (up_resp),
-      .late_last_o  (late_last),
-      .late_tag_o   (late_tag),
+      .cpl_valid_i  (rd_cpl_valid_i),
+      .cpl_ready_o  (rd_cpl_ready_o),
+      .cpl_beat_i   (rd_cpl_beat_i),
+      .lk_tag_o     (rd_lk_tag),
+      .lk_state_i   (rd_lk_state),
+      .lk_rx_done_i (rd_lk_rx_done),
+      .lk_info_i    (rd_lk_info),
+      .lk_received_i(rd_lk_received),
+      .lk_base_i    (rd_lk_base),
+      .ik_active_o  (rd_ik_active),
+      .ik_tag_o     (rd_ik_tag),
+      .up_valid_o   (rd_up_valid),
+      .up_tag_o     (rd_up_tag),
+      .up_beat_o    (rd_up_beat),
+      .up_nbeats_o  (rd_up_nbeats),
+      .up_last_o    (rd_up_last),
+      .up_stamp_o   (rd_up_stamp),
+      .up_resp_o    (rd_up_resp),
+      .late_last_o  (rd_late_last),
+      .late_tag_o   (rd_late_tag),
       .lead_o       (lead),
       .wr_en_o      (cbuf_wr_en),
       .wr_row_o     (cbuf_wr_row),
       .wr_data_o    (cbuf_wr_data),
-      .unexpected_o (unexpected),
-      .busy_o       (cpl_busy)
+      .unexpected_o (rd_unexpected),
+      .busy_o       (rd_cpl_busy)
   );
 
   pyl_tl_req_cbuf u_cbuf (
@@ -359,24 +424,50 @@ module pyl_tl_req
   );
 
   // ===========================================================================
-  // Response return
+  // Write completion intake
+  // ===========================================================================
+  pyl_tl_req_cpl_wr u_wr_cpl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .session_up_i(session_up_i),
+      .cpl_valid_i (wr_cpl_valid_i),
+      .cpl_ready_o (wr_cpl_ready_o),
+      .cpl_beat_i  (wr_cpl_beat_i),
+      .lk_tag_o    (wr_lk_tag),
+      .lk_state_i  (wr_lk_state),
+      .lk_rx_done_i(wr_lk_rx_done),
+      .lk_info_i   (wr_lk_info),
+      .ik_active_o (wr_ik_active),
+      .ik_tag_o    (wr_ik_tag),
+      .up_valid_o  (wr_up_valid),
+      .up_tag_o    (wr_up_tag),
+      .up_stamp_o  (wr_up_stamp),
+      .up_resp_o   (wr_up_resp),
+      .late_last_o (wr_late_last),
+      .late_tag_o  (wr_late_tag),
+      .unexpected_o(wr_unexpected),
+      .busy_o      (wr_cpl_busy)
+  );
+
+  // ===========================================================================
+  // R return
   // ===========================================================================
   pyl_tl_req_resp u_resp (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .arr_valid_i   (arr_valid),
-      .arr_ready_o   (arr_ready),
-      .arr_i         (arr),
-      .arr_empty_i   (arr_empty),
-      .new_valid_i   (new_valid),
-      .new_i         (new_entry),
-      .new_take_o    (new_take),
-      .up_valid_i    (up_valid),
-      .up_tag_i      (up_tag),
-      .up_beat_i     (up_beat),
-      .up_nbeats_i   (up_nbeats),
-      .up_stamp_i    (up_stamp),
-      .up_lead_resp_i(up_resp[1:0]),
+      .arr_valid_i   (rd_arr_valid),
+      .arr_ready_o   (rd_arr_ready),
+      .arr_i         (rd_arr),
+      .arr_empty_i   (rd_arr_empty),
+      .new_valid_i   (rd_new_valid),
+      .new_i         (rd_new),
+      .new_take_o    (rd_new_take),
+      .up_valid_i    (rd_up_valid),
+      .up_tag_i      (rd_up_tag),
+      .up_beat_i     (rd_up_beat),
+      .up_nbeats_i   (rd_up_nbeats),
+      .up_stamp_i    (rd_up_stamp),
+      .up_lead_resp_i(rd_up_resp[1:0]),
       .lead_i        (lead),
       .rs_tag_o      (rs_tag),
       .rs_info_i     (rs_info),
@@ -385,7 +476,7 @@ module pyl_tl_req
       .rs_stamp_i    (rs_stamp),
       .rs_resp_i     (rs_resp),
       .rs_base_i     (rs_base),
-      .arr_base_i    (arr_base),
+      .arr_base_i    (rd_arr_base),
       .rs_res_i      (rs_res),
       .rs_done_o     (rs_done),
       .rs_done_tag_o (rs_done_tag),
@@ -398,32 +489,64 @@ module pyl_tl_req
       .r_valid_o     (r_valid_o),
       .r_ready_i     (r_ready_i),
       .r_o           (r_o),
-      .b_valid_o     (b_valid_o),
-      .b_ready_i     (b_ready_i),
-      .b_o           (b_o),
-      .pb_valid_i    (pb_valid),
-      .pb_ready_o    (pb_ready),
-      .pb_i          (pb),
-      .npb_done_o    (npb_done),
-      .npb_id_o      (npb_id),
-      .txn_done_o    (txn_done),
-      .slverr_o      (slverr),
-      .decerr_o      (decerr),
-      .busy_o        (resp_busy)
+      .txn_done_o    (r_txn_done),
+      .slverr_o      (r_slverr),
+      .decerr_o      (r_decerr),
+      .busy_o        (r_busy)
+  );
+
+  // ===========================================================================
+  // B return
+  // ===========================================================================
+  pyl_tl_req_resp_b u_resp_b (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .arr_valid_i  (wr_arr_valid),
+      .arr_ready_o  (wr_arr_ready),
+      .arr_i        (wr_arr),
+      .arr_empty_i  (wr_arr_empty),
+      .new_valid_i  (wr_new_valid),
+      .new_i        (wr_new),
+      .new_take_o   (wr_new_take),
+      .up_stamp_i   (wr_up_stamp),
+      .up_resp_i    (wr_up_resp),
+      .rs_tag_o     (bs_tag),
+      .rs_info_i    (bs_info),
+      .rs_received_i(bs_received),
+      .rs_answered_i(bs_answered),
+      .rs_stamp_i   (bs_stamp),
+      .rs_resp_i    (bs_resp),
+      .rs_done_o    (bs_done),
+      .rs_done_tag_o(bs_done_tag),
+      .p_done_i     (p_done_i),
+      .b_valid_o    (b_valid_o),
+      .b_ready_i    (b_ready_i),
+      .b_o          (b_o),
+      .pb_valid_i   (pb_valid),
+      .pb_ready_o   (pb_ready),
+      .pb_i         (pb),
+      .npb_done_o   (npb_done),
+      .npb_id_o     (npb_id),
+      .txn_done_o   (b_txn_done),
+      .slverr_o     (b_slverr),
+      .decerr_o     (b_decerr),
+      .busy_o       (b_busy)
   );
 
   // ===========================================================================
   // Events and busy
   // ===========================================================================
+  // Counters count cycles, so events of the two channels in one cycle count once
   assign events_o = '{
-          txn_done: txn_done,
-          slverr: slverr,
-          decerr: decerr,
+          txn_done: r_txn_done || b_txn_done,
+          slverr: r_slverr || b_slverr,
+          decerr: r_decerr || b_decerr,
           timeout: timeout,
-          unexpected: unexpected
+          unexpected: rd_unexpected || wr_unexpected
       };
 
-  assign busy_o = wr_busy || rd_busy || np_busy || tags_busy || cpl_busy || resp_busy;
+  assign busy_o = wr_busy || rd_busy || np_busy || tags_busy || rd_cpl_busy || wr_cpl_busy
+                  || r_busy || b_busy;
 
   // ===========================================================================
   // Assertions
@@ -439,7 +562,7 @@ module pyl_tl_req
       (np_valid_o && np_beat_o.sop) |-> np_beat_o.hdr[7:4] inside {MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD})
   `PYL_ASSERT(a_local_in_order, (np_local_valid && wr_local_valid) |-> !wr_local_ready)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {aw_ready_o, w_ready_o, ar_ready_o, b_valid_o, r_valid_o,
-                                   p_valid_o, np_valid_o, cpl_ready_o, busy_o})
+                                   p_valid_o, np_valid_o, rd_cpl_ready_o, wr_cpl_ready_o, busy_o})
   `PYL_ASSERT_KNOWN(a_known_events, events_o)
 
 endmodule

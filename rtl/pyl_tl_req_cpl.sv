@@ -1,5 +1,5 @@
 // =============================================================================
-// pyl_tl_req_cpl.sv : Requester completion intake
+// pyl_tl_req_cpl.sv : Requester read completion intake
 // =============================================================================
 
 module pyl_tl_req_cpl
@@ -107,30 +107,21 @@ module pyl_tl_req_cpl
   assign rx_done = lk_rx_done_i || (pending_same && up_last_o);
   assign spb = beat_slots(lk_info_i.size);
   assign beat_end = 5'(hdr.common.beat) + hdr.common.nbeats;
-  assign kind_ok  = lk_info_i.is_write ? hdr.common.mtype == MSG_CPL_WR
-                                       : hdr.common.mtype == MSG_CPL_RD;
+  assign kind_ok = !lk_info_i.is_write && hdr.common.mtype == MSG_CPL_RD;
 
   always_comb begin
     good = lk_state_i == 2'd1 && !rx_done && kind_ok
-        && hdr.common.tag[TAG_FIELD_W-1:TAG_W] == '0 && hdr.common.id == lk_info_i.id;
-    if (lk_info_i.is_write) begin
-      good = good && hdr.common.last;
-    end else begin
-      good = good && hdr.common.nbeats != '0 && hdr.common.nbeats <=
-          5'(chunk_beats(lk_info_i.size)) && 5'(hdr.common.beat) == received && beat_end <=
-          5'(lk_info_i.axlen) + 5'd1 && hdr.common.last == (beat_end == 5'(lk_info_i.axlen) + 5'd1);
-    end
-    late = lk_state_i == 2'd2 && !rx_done && kind_ok && hdr.common.tag[TAG_FIELD_W-1:TAG_W] == '0;
+        && hdr.common.tag[TAG_FIELD_W-1:TAG_W] == '0 && hdr.common.id == lk_info_i.id
+        && hdr.common.nbeats != '0 && hdr.common.nbeats <= 5'(chunk_beats(lk_info_i.size)) &&
+        5'(hdr.common.beat) == received && beat_end <= 5'(lk_info_i.axlen) + 5'd1 &&
+        hdr.common.last == (beat_end == 5'(lk_info_i.axlen) + 5'd1);
 
     // A late chunk still has to lie inside its transaction. Its start is not
     // checked, because chunks taken after the retirement are not counted.
-    if (lk_info_i.is_write) begin
-      late = late && hdr.common.last;
-    end else begin
-      late = late && hdr.common.nbeats != '0 && hdr.common.nbeats <=
-          5'(chunk_beats(lk_info_i.size)) && beat_end <= 5'(lk_info_i.axlen) + 5'd1 &&
-          hdr.common.last == (beat_end == 5'(lk_info_i.axlen) + 5'd1);
-    end
+    late = lk_state_i == 2'd2 && !rx_done && kind_ok && hdr.common.tag[TAG_FIELD_W-1:TAG_W] == '0
+        && hdr.common.nbeats != '0 && hdr.common.nbeats <= 5'(chunk_beats(lk_info_i.size)) &&
+        beat_end <= 5'(lk_info_i.axlen) + 5'd1 &&
+        hdr.common.last == (beat_end == 5'(lk_info_i.axlen) + 5'd1);
     take_new = good ? TAKE_GOOD : (late ? TAKE_LATE : TAKE_BAD);
   end
 
@@ -174,9 +165,9 @@ module pyl_tl_req_cpl
       ctx_tag_d    = lk_tag_o;
       ctx_base_d   = lk_base_i + cbuf_addr_t'(5'(hdr.common.beat) * 5'(spb));
       ctx_index_d  = '0;
-      ctx_limit_d  = lk_info_i.is_write ? 4'd0 : 4'(hdr.common.nbeats * 5'(spb));
+      ctx_limit_d  = 4'(hdr.common.nbeats * 5'(spb));
       ctx_beat_d   = hdr.common.beat;
-      ctx_nbeats_d = lk_info_i.is_write ? 5'd1 : hdr.common.nbeats;
+      ctx_nbeats_d = hdr.common.nbeats;
       ctx_last_d   = hdr.common.last;
       ctx_stamp_d  = in_q.stamp;
       ctx_resp_d   = hdr.resp[2*CHUNK_SLOTS-1:0];

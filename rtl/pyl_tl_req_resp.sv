@@ -1,5 +1,5 @@
 // =============================================================================
-// pyl_tl_req_resp.sv : Requester R and B return
+// pyl_tl_req_resp.sv : Requester R return
 // =============================================================================
 
 module pyl_tl_req_resp
@@ -9,7 +9,7 @@ module pyl_tl_req_resp
     input logic clk_i,
     input logic rst_ni,
 
-    // Arrival order, and the entry being added to it
+    // Arrival order of reads, and the entry being added to it
     input  logic    arr_valid_i,
     output logic    arr_ready_o,
     input  arrive_t arr_i,
@@ -49,22 +49,10 @@ module pyl_tl_req_resp
 
     input logic [STAMP_W-1:0] p_done_i,
 
-    // AXI4 R and B
+    // AXI4 R
     output logic   r_valid_o,
     input  logic   r_ready_i,
     output axi_r_t r_o,
-    output logic   b_valid_o,
-    input  logic   b_ready_i,
-    output axi_b_t b_o,
-
-    // Posted answers
-    input  logic     pb_valid_i,
-    output logic     pb_ready_o,
-    input  b_entry_t pb_i,
-
-    // Non-posted answer taken
-    output logic                npb_done_o,
-    output logic [ID_MAX_W-1:0] npb_id_o,
 
     output logic txn_done_o,
     output logic slverr_o,
@@ -114,7 +102,6 @@ module pyl_tl_req_resp
   assign received = lead ? 5'(up_beat_i) + up_nbeats_i : rs_received_i;
   assign stamp = lead ? up_stamp_i : rs_stamp_i;
 
-  logic       is_read;
   logic [3:0] txn_beat;
   logic       avail;
   logic       wait_ok;
@@ -126,12 +113,8 @@ module pyl_tl_req_resp
   logic [1:0] beat_resp;
   logic       pipe_ok;
   logic       fast_ok;
-  logic       npb_room;
-  logic       b_push;
-  logic [1:0] b_push_resp;
 
   assign rs_tag_o = serve.tag;
-  assign is_read  = !serve.is_write;
   assign txn_beat = serve_beat[3:0];
 
   always_comb begin
@@ -143,22 +126,21 @@ module pyl_tl_req_resp
     beat_resp = RESP_SLVERR;
     if (serve.is_local) begin
       fill_beat = 1'b1;
-      last_beat = serve.is_write || serve_beat == serve.local_answer.beats_m1;
+      last_beat = serve_beat == serve.local_answer.beats_m1;
     end else begin
       avail     = 5'(txn_beat) < received;
       wait_ok   = rs_info_i.relaxed || stamp_ok(p_done_i, stamp);
       data_beat = avail && wait_ok;
       fill_beat = !avail && rs_answered_i;
-      last_beat = rs_info_i.is_write || txn_beat == rs_info_i.axlen;
+      last_beat = txn_beat == rs_info_i.axlen;
       if (data_beat) begin
         beat_resp = lead ? up_lead_resp_i : rs_resp_i[{txn_beat, 1'b0}+:2];
       end
     end
   end
 
-  // Writes feed the B queue, reads the R pipeline or, served fast, R itself
-  assign issue = serve_valid && (data_beat || fill_beat)
-               && (is_read ? (lead ? fast_ok : pipe_ok) : npb_room);
+  // Beats feed the R pipeline or, served fast, R itself
+  assign issue = serve_valid && (data_beat || fill_beat) && (lead ? fast_ok : pipe_ok);
   assign finish = issue && last_beat;
 
   assign arr_ready_o = !cur_valid_q || finish;
@@ -199,7 +181,7 @@ module pyl_tl_req_resp
 
   assign rs_done_o      = finish && !serve.is_local;
   assign rs_done_tag_o  = serve.tag;
-  assign res_done_o     = finish && !serve.is_local && is_read;
+  assign res_done_o     = finish && !serve.is_local;
   assign res_done_idx_o = rs_res_i;
 
   // ===========================================================================
@@ -243,7 +225,7 @@ module pyl_tl_req_resp
 
   always_comb begin
     for (int b = 0; b < CBUF_BANKS; b++) begin
-      rd_en_o[b]  = issue && is_read && data_beat && !lead;
+      rd_en_o[b]  = issue && data_beat && !lead;
       rd_row_o[b] = row_q[b];
     end
   end
@@ -264,7 +246,7 @@ module pyl_tl_req_resp
   assign pipe_move = pipe_valid_q && out_free;
   assign pipe_ok   = !pipe_valid_q || pipe_move;
   assign fast_ok   = !pipe_valid_q && out_free;
-  assign fast_move = lead && issue && is_read;
+  assign fast_move = lead && issue;
 
   always_comb begin
     pipe_d          = '0;
@@ -314,7 +296,7 @@ module pyl_tl_req_resp
       r_valid_q    <= 1'b0;
     end else begin
       if (pipe_ok) begin
-        pipe_valid_q <= issue && is_read && !lead;
+        pipe_valid_q <= issue && !lead;
       end
       if (out_free) begin
         r_valid_q <= pipe_valid_q || fast_move;
@@ -323,7 +305,7 @@ module pyl_tl_req_resp
   end
 
   always_ff @(posedge clk_i) begin
-    if (pipe_ok && issue && is_read && !lead) begin
+    if (pipe_ok && issue && !lead) begin
       pipe_q <= pipe_d;
     end
     if (pipe_move || fast_move) begin
@@ -339,150 +321,11 @@ module pyl_tl_req_resp
   assign r_o       = r_q;
 
   // ===========================================================================
-  // Write answers
-  // ===========================================================================
-  // The arrival queue keeps the transactions of one ID in issue order, but
-  // those of other IDs come between them. The worst response of an open burst
-  // is therefore held per ID, and only a burst that has met an error holds an
-  // entry. Every open burst has its ID among the non-posted IDs of the write
-  // intake, so NP_IDS entries are enough.
-  localparam int unsigned ACC_ENTRIES = NP_IDS;
-
-  logic           npb_valid;
-  logic           npb_pop;
-  b_entry_t       npb_head;
-  logic           npb_ready;
-  logic           burst_end;
-  logic     [1:0] npb_count;
-  b_entry_t       b_new;
-  logic           b_direct;
-
-  logic [ACC_ENTRIES-1:0] acc_valid_d, acc_valid_q;
-  logic [   ID_MAX_W-1:0] acc_id_d  [ACC_ENTRIES];
-  logic [   ID_MAX_W-1:0] acc_id_q  [ACC_ENTRIES];
-  logic [            1:0] acc_resp_d[ACC_ENTRIES];
-  logic [            1:0] acc_resp_q[ACC_ENTRIES];
-  logic [ACC_ENTRIES-1:0] acc_match;
-  logic [            1:0] acc_held;
-  logic [   ID_MAX_W-1:0] serve_id;
-
-  assign serve_id = serve.is_local ? serve.local_answer.id : rs_info_i.id;
-
-  // At most one entry matches, so the OR is its response
-  always_comb begin
-    acc_held = RESP_OKAY;
-    for (int e = 0; e < ACC_ENTRIES; e++) begin
-      acc_match[e] = acc_valid_q[e] && acc_id_q[e] == serve_id;
-      if (acc_match[e]) begin
-        acc_held = acc_held | acc_resp_q[e];
-      end
-    end
-  end
-
-  assign burst_end   = serve.is_local || rs_info_i.burst_last;
-  assign b_push      = issue && !is_read && burst_end;
-  assign b_push_resp = worse(acc_held, beat_resp);
-  assign npb_room    = npb_ready;
-
-  always_comb begin
-    logic placed;
-    acc_valid_d = acc_valid_q;
-    acc_id_d    = acc_id_q;
-    acc_resp_d  = acc_resp_q;
-    placed      = 1'b0;
-    if (issue && !is_read) begin
-      for (int e = 0; e < ACC_ENTRIES; e++) begin
-        if (acc_match[e]) begin
-          acc_valid_d[e] = !burst_end;
-          acc_resp_d[e]  = b_push_resp;
-        end
-      end
-      if (!burst_end && acc_match == '0 && b_push_resp != RESP_OKAY) begin
-        for (int e = 0; e < ACC_ENTRIES; e++) begin
-          if (!placed && !acc_valid_q[e]) begin
-            acc_valid_d[e] = 1'b1;
-            acc_id_d[e]    = serve_id;
-            acc_resp_d[e]  = b_push_resp;
-            placed         = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_valid_q <= '0;
-    end else begin
-      acc_valid_q <= acc_valid_d;
-    end
-  end
-
-  // Entry fields, qualified by acc_valid_q
-  always_ff @(posedge clk_i) begin
-    acc_id_q   <= acc_id_d;
-    acc_resp_q <= acc_resp_d;
-  end
-
-  assign b_new = '{from_np: 1'b1, id: serve_id, resp: b_push_resp};
-
-  pyl_tl_req_fifo #(
-      .data_t(b_entry_t),
-      .DEPTH (2)
-  ) u_npb_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(b_push && !b_direct),
-      .ready_o(npb_ready),
-      .data_i (b_new),
-      .valid_o(npb_valid),
-      .ready_i(npb_pop),
-      .data_o (npb_head),
-      .count_o(npb_count)
-  );
-
-  // ===========================================================================
-  // B channel
-  // ===========================================================================
-  logic     b_valid_q;
-  b_entry_t b_q;
-  logic     b_free;
-
-  // An answer skips the empty non-posted queue
-  assign b_free     = !b_valid_q || b_ready_i;
-  assign pb_ready_o = b_free;
-  assign npb_pop    = b_free && !pb_valid_i && npb_valid;
-  assign b_direct   = b_free && !pb_valid_i && !npb_valid && b_push;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-      b_q       <= '0;
-    end else if (b_free) begin
-      b_valid_q <= pb_valid_i || npb_valid || b_push;
-      if (pb_valid_i) begin
-        b_q <= pb_i;
-      end else if (npb_valid) begin
-        b_q <= npb_head;
-      end else begin
-        b_q <= b_new;
-      end
-    end
-  end
-
-  assign b_valid_o  = b_valid_q;
-  assign b_o        = '{id: b_q.id, resp: b_q.resp};
-  assign npb_done_o = b_valid_q && b_ready_i && b_q.from_np;
-  assign npb_id_o   = b_q.id;
-
-  // ===========================================================================
   // Events
   // ===========================================================================
   logic r_take;
-  logic b_take;
 
   assign r_take = r_valid_q && r_ready_i;
-  assign b_take = b_valid_q && b_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -490,26 +333,20 @@ module pyl_tl_req_resp
       slverr_o   <= 1'b0;
       decerr_o   <= 1'b0;
     end else begin
-      txn_done_o <= (r_take && r_q.last) || b_take;
-      slverr_o   <= (r_take && r_q.resp == RESP_SLVERR) || (b_take && b_q.resp == RESP_SLVERR);
-      decerr_o   <= (r_take && r_q.resp == RESP_DECERR) || (b_take && b_q.resp == RESP_DECERR);
+      txn_done_o <= r_take && r_q.last;
+      slverr_o   <= r_take && r_q.resp == RESP_SLVERR;
+      decerr_o   <= r_take && r_q.resp == RESP_DECERR;
     end
   end
 
-  assign busy_o = cur_valid_q || pipe_valid_q || r_valid_q || b_valid_q || npb_valid
-                  || acc_valid_q != '0 || txn_done_o || slverr_o || decerr_o;
+  assign busy_o = cur_valid_q || pipe_valid_q || r_valid_q || txn_done_o || slverr_o || decerr_o;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   `PYL_ASSERT_HANDSHAKE(a_r, r_valid_o, r_ready_i, r_o)
-  `PYL_ASSERT_HANDSHAKE(a_b, b_valid_o, b_ready_i, b_o)
-  `PYL_ASSERT(a_npb_bound, npb_count <= 2'd2)
-  `PYL_ASSERT(a_npb_room, b_push |-> npb_ready)
-  `PYL_ASSERT(a_acc_one_per_id, $onehot0(acc_match))
-  `PYL_ASSERT(
-      a_acc_room,
-      (issue && !is_read && !burst_end && acc_match == '0 && b_push_resp != RESP_OKAY) |-> acc_valid_q != '1)
+  `PYL_ASSERT(a_reads_only, serve_valid |-> !serve.is_write)
+  `PYL_ASSERT(a_read_tag, (serve_valid && !serve.is_local) |-> !rs_info_i.is_write)
   `PYL_ASSERT(a_fast_first_beat, fast |-> !rs_answered_i)
   `PYL_ASSERT(a_fast_alone, fast_move |-> !pipe_valid_q)
   `PYL_ASSERT(a_lead_one, !(fast && next_chunk))
@@ -517,14 +354,10 @@ module pyl_tl_req_resp
   `PYL_ASSERT(
       a_local_read_bound,
       (cur_valid_q && cur_q.is_local && !cur_q.is_write) |-> beat_q <= cur_q.local_answer.beats_m1)
-  `PYL_ASSERT_KNOWN(a_known_ctrl, {r_valid_o, b_valid_o, arr_ready_o, busy_o})
+  `PYL_ASSERT_KNOWN(a_known_ctrl, {r_valid_o, arr_ready_o, busy_o})
   `PYL_COVER(c_stamp_wait, cur_valid_q && !cur_q.is_local && avail && !wait_ok)
   `PYL_COVER(c_fill, issue && fill_beat && !serve.is_local)
   `PYL_COVER(c_fast_r, fast_move)
   `PYL_COVER(c_next_chunk_r, fast_move && next_chunk)
-  `PYL_COVER(c_direct_b, b_direct)
-  `PYL_COVER(c_acc_open,
-             issue && !is_read && !burst_end && acc_match == '0 && b_push_resp != RESP_OKAY)
-  `PYL_COVER(c_acc_two_ids, $countones(acc_valid_q) > 1)
 
 endmodule

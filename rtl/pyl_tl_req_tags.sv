@@ -25,26 +25,40 @@ module pyl_tl_req_tags
     input  tag_t                        append_tag_i,
     input  logic                        np_idle_i,
 
-    // Lookup and updates, from the completion intake
-    input  tag_t                           lk_tag_i,
-    output logic       [              1:0] lk_state_o,
-    output logic                           lk_rx_done_o,
-    output tag_info_t                      lk_info_o,
-    output logic       [              4:0] lk_received_o,
-    output cbuf_addr_t                     lk_base_o,
-    input  logic                           ik_active_i,
-    input  tag_t                           ik_tag_i,
-    input  logic                           up_valid_i,
-    input  tag_t                           up_tag_i,
-    input  logic       [              3:0] up_beat_i,
-    input  logic       [              4:0] up_nbeats_i,
-    input  logic                           up_last_i,
-    input  logic       [      STAMP_W-1:0] up_stamp_i,
-    input  logic       [2*CHUNK_SLOTS-1:0] up_resp_i,
-    input  logic                           late_last_i,
-    input  tag_t                           late_tag_i,
+    // Lookup and updates, from the read completion intake
+    input  tag_t                           rd_lk_tag_i,
+    output logic       [              1:0] rd_lk_state_o,
+    output logic                           rd_lk_rx_done_o,
+    output tag_info_t                      rd_lk_info_o,
+    output logic       [              4:0] rd_lk_received_o,
+    output cbuf_addr_t                     rd_lk_base_o,
+    input  logic                           rd_ik_active_i,
+    input  tag_t                           rd_ik_tag_i,
+    input  logic                           rd_up_valid_i,
+    input  tag_t                           rd_up_tag_i,
+    input  logic       [              3:0] rd_up_beat_i,
+    input  logic       [              4:0] rd_up_nbeats_i,
+    input  logic                           rd_up_last_i,
+    input  logic       [      STAMP_W-1:0] rd_up_stamp_i,
+    input  logic       [2*CHUNK_SLOTS-1:0] rd_up_resp_i,
+    input  logic                           rd_late_last_i,
+    input  tag_t                           rd_late_tag_i,
 
-    // Queries and releases, from the response path
+    // Lookup and updates, from the write completion intake
+    input  tag_t                    wr_lk_tag_i,
+    output logic      [        1:0] wr_lk_state_o,
+    output logic                    wr_lk_rx_done_o,
+    output tag_info_t               wr_lk_info_o,
+    input  logic                    wr_ik_active_i,
+    input  tag_t                    wr_ik_tag_i,
+    input  logic                    wr_up_valid_i,
+    input  tag_t                    wr_up_tag_i,
+    input  logic      [STAMP_W-1:0] wr_up_stamp_i,
+    input  logic      [        1:0] wr_up_resp_i,
+    input  logic                    wr_late_last_i,
+    input  tag_t                    wr_late_tag_i,
+
+    // Queries and releases, from the R return
     input  tag_t                     rs_tag_i,
     output tag_info_t                rs_info_o,
     output logic       [        4:0] rs_received_o,
@@ -58,15 +72,34 @@ module pyl_tl_req_tags
     input  logic                     res_done_i,
     input  res_t                     res_done_idx_i,
 
-    // Arrival order, and the entry being added to it
-    output logic       arr_valid_o,
-    input  logic       arr_ready_i,
-    output arrive_t    arr_o,
-    output cbuf_addr_t arr_base_o,
-    output logic       arr_empty_o,
-    output logic       new_valid_o,
-    output arrive_t    new_o,
-    input  logic       new_take_i,
+    // Queries and releases, from the B return
+    input  tag_t                    bs_tag_i,
+    output tag_info_t               bs_info_o,
+    output logic      [        4:0] bs_received_o,
+    output logic                    bs_answered_o,
+    output logic      [STAMP_W-1:0] bs_stamp_o,
+    output logic      [        1:0] bs_resp_o,
+    input  logic                    bs_done_i,
+    input  tag_t                    bs_done_tag_i,
+
+    // Arrival order of reads, and the entry being added to it
+    output logic       rd_arr_valid_o,
+    input  logic       rd_arr_ready_i,
+    output arrive_t    rd_arr_o,
+    output cbuf_addr_t rd_arr_base_o,
+    output logic       rd_arr_empty_o,
+    output logic       rd_new_valid_o,
+    output arrive_t    rd_new_o,
+    input  logic       rd_new_take_i,
+
+    // Arrival order of writes, and the entry being added to it
+    output logic    wr_arr_valid_o,
+    input  logic    wr_arr_ready_i,
+    output arrive_t wr_arr_o,
+    output logic    wr_arr_empty_o,
+    output logic    wr_new_valid_o,
+    output arrive_t wr_new_o,
+    input  logic    wr_new_take_i,
 
     // Local answers
     input  logic   local_wr_valid_i,
@@ -86,6 +119,11 @@ module pyl_tl_req_tags
   localparam logic [1:0] TAG_FREE = 2'd0;
   localparam logic [1:0] TAG_OUT = 2'd1;
   localparam logic [1:0] TAG_RETIRED = 2'd2;
+
+  // Reads and writes keep separate issue lists and arrival queues
+  localparam int unsigned DIRS = 2;
+  localparam int unsigned DIR_RD = 0;
+  localparam int unsigned DIR_WR = 1;
 
   // ===========================================================================
   // Tag table
@@ -108,10 +146,12 @@ module pyl_tl_req_tags
   logic [TAGS-1:0] r_done_d, r_done_q;
   logic [TAGS-1:0] ended_d, ended_q;
   logic [TAGS-1:0] free_vec;
+  logic [TAGS-1:0] write_vec;
 
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
-      free_vec[t] = state_q[t] == TAG_FREE;
+      free_vec[t]  = state_q[t] == TAG_FREE;
+      write_vec[t] = info_q[t].is_write;
     end
   end
 
@@ -129,87 +169,73 @@ module pyl_tl_req_tags
   // ===========================================================================
   // Room ring and reservations
   // ===========================================================================
-  logic [ROOM_W-1:0] alloc_ptr_d, alloc_ptr_q;
-  logic [ROOM_W-1:0] room_free_d, room_free_q;
-  logic [TXN_SLOTS_W-1:0] res_size_q[RES_ENTRIES];
-  logic [RES_ENTRIES-1:0] res_done_d, res_done_q;
-  res_t res_head_d, res_head_q;
-  res_t res_tail_d, res_tail_q;
-  logic [RES_W:0] res_count_d, res_count_q;
-  logic res_full_d, res_full_q;
-  logic res_release;
+  cbuf_addr_t room_base;
+  res_t       res_next;
+  logic       room_busy;
 
-  // Free room and a full reservation list are kept in registers, so the room
-  // check is one compare against the transaction's slots.
-  assign room_ok_o   = room_free_q >= ROOM_W'(room_slots_i) && !res_full_q;
-  assign res_release = res_count_q != '0 && res_done_q[res_head_q];
-
-  always_comb begin
-    alloc_ptr_d = alloc_ptr_q;
-    room_free_d = room_free_q;
-    res_done_d  = res_done_q;
-    res_head_d  = res_head_q;
-    res_tail_d  = res_tail_q;
-    res_count_d = res_count_q;
-
-    if (res_done_i) begin
-      res_done_d[res_done_idx_i] = 1'b1;
-    end
-    if (res_release) begin
-      room_free_d = room_free_d + ROOM_W'(res_size_q[res_head_q]);
-      res_head_d  = res_head_q + res_t'(1);
-      res_count_d = res_count_d - (RES_W + 1)'(1);
-    end
-    if (alloc_valid_i && alloc_read_i) begin
-      alloc_ptr_d            = alloc_ptr_q + ROOM_W'(room_slots_i);
-      room_free_d            = room_free_d - ROOM_W'(room_slots_i);
-      res_done_d[res_tail_q] = 1'b0;
-      res_tail_d             = res_tail_q + res_t'(1);
-      res_count_d            = res_count_d + (RES_W + 1)'(1);
-    end
-    res_full_d = res_count_d == (RES_W + 1)'(RES_ENTRIES);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_ptr_q <= '0;
-      room_free_q <= ROOM_W'(CBUF_SLOTS);
-      res_full_q  <= 1'b0;
-      res_done_q  <= '0;
-      res_head_q  <= '0;
-      res_tail_q  <= '0;
-      res_count_q <= '0;
-    end else begin
-      alloc_ptr_q <= alloc_ptr_d;
-      room_free_q <= room_free_d;
-      res_full_q  <= res_full_d;
-      res_done_q  <= res_done_d;
-      res_head_q  <= res_head_d;
-      res_tail_q  <= res_tail_d;
-      res_count_q <= res_count_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (alloc_valid_i && alloc_read_i) begin
-      res_size_q[res_tail_q] <= room_slots_i;
-    end
-  end
+  pyl_tl_req_room u_room (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .room_slots_i  (room_slots_i),
+      .room_ok_o     (room_ok_o),
+      .alloc_i       (alloc_valid_i && alloc_read_i),
+      .base_o        (room_base),
+      .res_next_o    (res_next),
+      .res_done_i    (res_done_i),
+      .res_done_idx_i(res_done_idx_i),
+      .busy_o        (room_busy)
+  );
 
   // ===========================================================================
-  // Issue order list
+  // Completion updates by direction
+  // ===========================================================================
+  logic   [DIRS-1:0] update;
+  logic   [DIRS-1:0] update_last;
+  tag_t              update_tag  [DIRS];
+  logic   [DIRS-1:0] ik_active;
+  tag_t              ik_tag      [DIRS];
+  logic   [DIRS-1:0] local_valid;
+  local_t            local_answer[DIRS];
+
+  assign update[DIR_RD]       = rd_up_valid_i;
+  assign update_last[DIR_RD]  = rd_up_last_i;
+  assign update_tag[DIR_RD]   = rd_up_tag_i;
+  assign ik_active[DIR_RD]    = rd_ik_active_i;
+  assign ik_tag[DIR_RD]       = rd_ik_tag_i;
+  assign local_valid[DIR_RD]  = local_rd_valid_i;
+  assign local_answer[DIR_RD] = local_rd_i;
+
+  // A write completion is always the last of its transaction
+  assign update[DIR_WR]       = wr_up_valid_i;
+  assign update_last[DIR_WR]  = 1'b1;
+  assign update_tag[DIR_WR]   = wr_up_tag_i;
+  assign ik_active[DIR_WR]    = wr_ik_active_i;
+  assign ik_tag[DIR_WR]       = wr_ik_tag_i;
+  assign local_valid[DIR_WR]  = local_wr_valid_i;
+  assign local_answer[DIR_WR] = local_wr_i;
+
+  // ===========================================================================
+  // Issue order lists
   // ===========================================================================
   // Doubly linked in flops, so a completion can unlink any tag while the
-  // timer looks only at the oldest one.
+  // timer looks only at the oldest one. The two lists share the link arrays,
+  // because a tag is in one list at most, and each unlink writes only links
+  // of its own list.
   tag_t next_d[TAGS];
   tag_t next_q[TAGS];
   tag_t prev_d[TAGS];
   tag_t prev_q[TAGS];
-  tag_t head_d, head_q;
-  tag_t tail_d, tail_q;
-  logic [TAG_W:0] list_count_d, list_count_q;
-  logic unlink;
-  tag_t unlink_tag;
+  tag_t head_d[DIRS];
+  tag_t head_q[DIRS];
+  tag_t tail_d[DIRS];
+  tag_t tail_q[DIRS];
+  logic [TAG_W:0] list_count_d[DIRS];
+  logic [TAG_W:0] list_count_q[DIRS];
+  logic [DIRS-1:0] unlink;
+  tag_t unlink_tag[DIRS];
+  logic append_write;
+
+  assign append_write = info_q[append_tag_i].is_write;
 
   always_comb begin
     tag_t link_prev;
@@ -219,40 +245,46 @@ module pyl_tl_req_tags
     head_d       = head_q;
     tail_d       = tail_q;
     list_count_d = list_count_q;
-    link_prev    = prev_q[unlink_tag];
-    link_next    = next_q[unlink_tag];
 
-    if (unlink) begin
-      if (head_q == unlink_tag) begin
-        head_d = link_next;
-      end else begin
-        next_d[link_prev] = link_next;
+    for (int d = 0; d < DIRS; d++) begin
+      link_prev = prev_q[unlink_tag[d]];
+      link_next = next_q[unlink_tag[d]];
+      if (unlink[d]) begin
+        if (head_q[d] == unlink_tag[d]) begin
+          head_d[d] = link_next;
+        end else begin
+          next_d[link_prev] = link_next;
+        end
+        if (tail_q[d] == unlink_tag[d]) begin
+          tail_d[d] = link_prev;
+        end else begin
+          prev_d[link_next] = link_prev;
+        end
+        list_count_d[d] = list_count_d[d] - (TAG_W + 1)'(1);
       end
-      if (tail_q == unlink_tag) begin
-        tail_d = link_prev;
-      end else begin
-        prev_d[link_next] = link_prev;
-      end
-      list_count_d = list_count_d - (TAG_W + 1)'(1);
     end
 
-    if (append_valid_i) begin
-      if (list_count_d == '0) begin
-        head_d = append_tag_i;
-      end else begin
-        next_d[tail_d]       = append_tag_i;
-        prev_d[append_tag_i] = tail_d;
+    for (int d = 0; d < DIRS; d++) begin
+      if (append_valid_i && append_write == (d == DIR_WR)) begin
+        if (list_count_d[d] == '0) begin
+          head_d[d] = append_tag_i;
+        end else begin
+          next_d[tail_d[d]]    = append_tag_i;
+          prev_d[append_tag_i] = tail_d[d];
+        end
+        tail_d[d]       = append_tag_i;
+        list_count_d[d] = list_count_d[d] + (TAG_W + 1)'(1);
       end
-      tail_d       = append_tag_i;
-      list_count_d = list_count_d + (TAG_W + 1)'(1);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q       <= '0;
-      tail_q       <= '0;
-      list_count_q <= '0;
+      for (int d = 0; d < DIRS; d++) begin
+        head_q[d]       <= '0;
+        tail_q[d]       <= '0;
+        list_count_q[d] <= '0;
+      end
       for (int t = 0; t < TAGS; t++) begin
         next_q[t] <= '0;
         prev_q[t] <= '0;
@@ -272,10 +304,10 @@ module pyl_tl_req_tags
   // Completions of one ID and direction can arrive out of issue order, for
   // example when one of them was lost and is retired later. A tag whose first
   // chunk comes while the tag issued before it in its ID and direction is not
-  // yet in the arrival queue is parked, and it enters the queue right after
+  // yet in its arrival queue is parked, and it enters the queue right after
   // that tag. The previous tag is found a cycle after the allocation, long
-  // before any completion can arrive. Retirement waits while a parked tag
-  // enters, so the list head never waits for a tag behind it.
+  // before any completion can arrive. Retirement waits while a parked tag of
+  // its direction enters, so a list head never waits for a tag behind it.
   logic                link_valid_q;
   tag_t                link_tag_q;
   logic                link_write_q;
@@ -287,11 +319,15 @@ module pyl_tl_req_tags
   logic [TAGS-1:0] follower_valid_d, follower_valid_q;
   tag_t            follower_d[TAGS];
   tag_t            follower_q[TAGS];
-  logic [TAGS-1:0] wake_vec;
-  logic            wake_any;
-  tag_t            wake_tag;
-  logic            tag_push;
-  tag_t            push_tag;
+  logic [TAGS-1:0] dir_vec   [DIRS];
+  logic [TAGS-1:0] wake_vec  [DIRS];
+  logic [DIRS-1:0] wake_any;
+  tag_t            wake_tag  [DIRS];
+  logic [DIRS-1:0] tag_push;
+  tag_t            push_tag  [DIRS];
+
+  assign dir_vec[DIR_RD] = ~write_vec;
+  assign dir_vec[DIR_WR] = write_vec;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,22 +346,25 @@ module pyl_tl_req_tags
     end
   end
 
-  // A tag entering the queue in the link cycle needs no follower
+  // A tag entering a queue in the link cycle needs no follower
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
       link_match[t] = link_valid_q && newest_q[t] && info_q[t].is_write == link_write_q
-                    && info_q[t].id == link_id_q && !(tag_push && push_tag == tag_t'(t));
+                    && info_q[t].id == link_id_q
+                    && !(tag_push[DIR_RD] && push_tag[DIR_RD] == tag_t'(t))
+                    && !(tag_push[DIR_WR] && push_tag[DIR_WR] == tag_t'(t));
     end
   end
 
-  assign wake_vec = parked_q & ~wait_q;
-  assign wake_any = |wake_vec;
-
   always_comb begin
-    wake_tag = '0;
-    for (int t = TAGS - 1; t >= 0; t--) begin
-      if (wake_vec[t]) begin
-        wake_tag = tag_t'(t);
+    for (int d = 0; d < DIRS; d++) begin
+      wake_vec[d] = parked_q & ~wait_q & dir_vec[d];
+      wake_any[d] = |wake_vec[d];
+      wake_tag[d] = '0;
+      for (int t = TAGS - 1; t >= 0; t--) begin
+        if (wake_vec[d][t]) begin
+          wake_tag[d] = tag_t'(t);
+        end
       end
     end
   end
@@ -340,9 +379,12 @@ module pyl_tl_req_tags
 
   logic [TIMEOUT_W-1:0] now_d, now_q;
   logic tick_d, tick_q;
-  logic timer_on_q;
-  logic head_expired;
-  logic retire;
+  logic            timer_on_q;
+  logic [DIRS-1:0] head_expired;
+  logic [DIRS-1:0] retire_can;
+  logic [DIRS-1:0] counted;
+  logic [DIRS-1:0] retire;
+  logic [DIRS-1:0] timed_out;
 
   always_comb begin
     now_d  = now_q + TIMEOUT_W'(1);
@@ -369,13 +411,25 @@ module pyl_tl_req_tags
 
   // Tags of an ended session keep retiring after the next session is up,
   // because the session can be down for fewer cycles than there are tags.
-  assign head_expired = !session_up_i || ended_q[head_q]
-                      || (timer_on_q && age_q[head_q] == AGE_EXPIRED);
-  assign retire       = list_count_q != '0 && head_expired && !up_valid_i && !wake_any
-                      && !(ik_active_i && ik_tag_i == head_q);
-
-  assign unlink = retire || (up_valid_i && up_last_i);
-  assign unlink_tag = retire ? head_q : up_tag_i;
+  // A write that times out with a read waits a cycle, so the TIMEOUT
+  // counter, which counts cycles, sees each one.
+  always_comb begin
+    for (int d = 0; d < DIRS; d++) begin
+      head_expired[d] = !session_up_i || ended_q[head_q[d]]
+                      || (timer_on_q && age_q[head_q[d]] == AGE_EXPIRED);
+      retire_can[d]   = list_count_q[d] != '0 && head_expired[d] && !update[d] && !wake_any[d]
+                      && !(ik_active[d] && ik_tag[d] == head_q[d]);
+      counted[d] = session_up_i && !ended_q[head_q[d]];
+    end
+    retire[DIR_RD] = retire_can[DIR_RD];
+    retire[DIR_WR] = retire_can[DIR_WR]
+                   && !(retire_can[DIR_RD] && counted[DIR_RD] && counted[DIR_WR]);
+    for (int d = 0; d < DIRS; d++) begin
+      timed_out[d]  = retire[d] && counted[d];
+      unlink[d]     = retire[d] || (update[d] && update_last[d]);
+      unlink_tag[d] = retire[d] ? head_q[d] : update_tag[d];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,7 +444,7 @@ module pyl_tl_req_tags
       now_q      <= now_d;
       tick_q     <= tick_d;
       timer_on_q <= cpl_timeout_i != '0;
-      timeout_o  <= retire && session_up_i && !ended_q[head_q];
+      timeout_o  <= |timed_out;
       age_q      <= age_d;
     end
   end
@@ -398,56 +452,60 @@ module pyl_tl_req_tags
   // ===========================================================================
   // Arrival order
   // ===========================================================================
-  logic                    arr_push;
-  arrive_t                 arr_entry;
-  logic    [ARR_CNT_W-1:0] arr_count;
-  logic                    first_chunk;
-  logic                    first_push;
-  logic                    first_park;
-  logic                    wake_push;
-  logic                    retire_push;
-  logic                    local_ok;
+  logic    [     DIRS-1:0] arr_push;
+  arrive_t                 arr_entry   [DIRS];
+  logic    [ARR_CNT_W-1:0] arr_count   [DIRS];
+  logic    [     DIRS-1:0] first_chunk;
+  logic    [     DIRS-1:0] first_push;
+  logic    [     DIRS-1:0] first_park;
+  logic    [     DIRS-1:0] wake_push;
+  logic    [     DIRS-1:0] retire_push;
+  logic    [     DIRS-1:0] local_ok;
+  logic    [     DIRS-1:0] new_take;
 
-  assign first_chunk = up_valid_i && !queued_q[up_tag_i];
-  assign first_push = first_chunk && !wait_q[up_tag_i];
-  assign first_park = first_chunk && wait_q[up_tag_i];
-  assign wake_push = wake_any && !first_push;
-  assign retire_push = retire && !queued_q[head_q];
-  assign local_ok    = list_count_q == '0 && parked_q == '0 && np_idle_i && !up_valid_i && !retire
-                     && arr_count < ARR_CNT_W'(TAGS);
+  assign new_take[DIR_RD] = rd_new_take_i;
+  assign new_take[DIR_WR] = wr_new_take_i;
 
-  assign local_wr_ready_o = local_ok;
-  assign local_rd_ready_o = local_ok && !local_wr_valid_i;
-
+  // A local answer waits until every tag of its direction has entered the
+  // queue, so it follows the answers of earlier transactions of its ID.
   always_comb begin
-    arr_push  = 1'b0;
-    arr_entry = '0;
-    if (first_push) begin
-      arr_push           = 1'b1;
-      arr_entry.tag      = up_tag_i;
-      arr_entry.is_write = info_q[up_tag_i].is_write;
-    end else if (wake_push) begin
-      arr_push           = 1'b1;
-      arr_entry.tag      = wake_tag;
-      arr_entry.is_write = info_q[wake_tag].is_write;
-    end else if (retire_push) begin
-      arr_push           = 1'b1;
-      arr_entry.tag      = head_q;
-      arr_entry.is_write = info_q[head_q].is_write;
-    end else if (local_wr_valid_i && local_ok) begin
-      arr_push               = 1'b1;
-      arr_entry.is_local     = 1'b1;
-      arr_entry.is_write     = 1'b1;
-      arr_entry.local_answer = local_wr_i;
-    end else if (local_rd_valid_i && local_ok) begin
-      arr_push               = 1'b1;
-      arr_entry.is_local     = 1'b1;
-      arr_entry.local_answer = local_rd_i;
+    for (int d = 0; d < DIRS; d++) begin
+      first_chunk[d] = update[d] && !queued_q[update_tag[d]];
+      first_push[d] = first_chunk[d] && !wait_q[update_tag[d]];
+      first_park[d] = first_chunk[d] && wait_q[update_tag[d]];
+      wake_push[d] = wake_any[d] && !first_push[d];
+      retire_push[d] = retire[d] && !queued_q[head_q[d]];
+      local_ok[d]    = list_count_q[d] == '0 && (parked_q & dir_vec[d]) == '0 && np_idle_i
+                     && !update[d] && !retire[d] && arr_count[d] < ARR_CNT_W'(TAGS);
     end
   end
 
-  assign tag_push = first_push || wake_push || retire_push;
-  assign push_tag = arr_entry.tag;
+  assign local_rd_ready_o = local_ok[DIR_RD];
+  assign local_wr_ready_o = local_ok[DIR_WR];
+
+  always_comb begin
+    for (int d = 0; d < DIRS; d++) begin
+      arr_push[d]           = 1'b0;
+      arr_entry[d]          = '0;
+      arr_entry[d].is_write = d == DIR_WR;
+      if (first_push[d]) begin
+        arr_push[d]      = 1'b1;
+        arr_entry[d].tag = update_tag[d];
+      end else if (wake_push[d]) begin
+        arr_push[d]      = 1'b1;
+        arr_entry[d].tag = wake_tag[d];
+      end else if (retire_push[d]) begin
+        arr_push[d]      = 1'b1;
+        arr_entry[d].tag = head_q[d];
+      end else if (local_valid[d] && local_ok[d]) begin
+        arr_push[d]               = 1'b1;
+        arr_entry[d].is_local     = 1'b1;
+        arr_entry[d].local_answer = local_answer[d];
+      end
+      tag_push[d] = first_push[d] || wake_push[d] || retire_push[d];
+      push_tag[d] = arr_entry[d].tag;
+    end
+  end
 
   always_comb begin
     newest_d         = newest_q;
@@ -476,16 +534,18 @@ module pyl_tl_req_tags
       end
     end
 
-    if (first_park) begin
-      parked_d[up_tag_i] = 1'b1;
-    end
+    for (int d = 0; d < DIRS; d++) begin
+      if (first_park[d]) begin
+        parked_d[update_tag[d]] = 1'b1;
+      end
 
-    // Entry queued, its follower may enter next
-    if (tag_push) begin
-      newest_d[push_tag] = 1'b0;
-      parked_d[push_tag] = 1'b0;
-      if (follower_valid_q[push_tag]) begin
-        wait_d[follower_q[push_tag]] = 1'b0;
+      // Entry queued, its follower may enter next
+      if (tag_push[d]) begin
+        newest_d[push_tag[d]] = 1'b0;
+        parked_d[push_tag[d]] = 1'b0;
+        if (follower_valid_q[push_tag[d]]) begin
+          wait_d[follower_q[push_tag[d]]] = 1'b0;
+        end
       end
     end
   end
@@ -508,28 +568,37 @@ module pyl_tl_req_tags
     end
   end
 
-  // The response path takes a completion itself while the queue is empty.
+  // Each return path takes a completion itself while its queue is empty.
   // Other entries always pass through the queue, so nothing waits on the
-  // response path's decision but a completion, and the entry offered is
-  // built from the update register alone.
-  assign new_valid_o = first_push;
-  assign new_o = '{
-          is_local: 1'b0,
-          is_write: info_q[up_tag_i].is_write,
-          tag: up_tag_i,
-          local_answer: '0
-      };
+  // return path's decision but a completion, and the entry offered is built
+  // from the update register alone.
+  assign rd_new_valid_o = first_push[DIR_RD];
+  assign rd_new_o = '{is_local: 1'b0, is_write: 1'b0, tag: rd_up_tag_i, local_answer: '0};
+  assign wr_new_valid_o = first_push[DIR_WR];
+  assign wr_new_o = '{is_local: 1'b0, is_write: 1'b1, tag: wr_up_tag_i, local_answer: '0};
 
-  pyl_tl_req_arrive u_arrive (
+  pyl_tl_req_arrive u_rd_arrive (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (arr_push && !new_take_i),
-      .push_data_i(arr_entry),
-      .valid_o    (arr_valid_o),
-      .ready_i    (arr_ready_i),
-      .data_o     (arr_o),
-      .empty_o    (arr_empty_o),
-      .count_o    (arr_count)
+      .push_i     (arr_push[DIR_RD] && !new_take[DIR_RD]),
+      .push_data_i(arr_entry[DIR_RD]),
+      .valid_o    (rd_arr_valid_o),
+      .ready_i    (rd_arr_ready_i),
+      .data_o     (rd_arr_o),
+      .empty_o    (rd_arr_empty_o),
+      .count_o    (arr_count[DIR_RD])
+  );
+
+  pyl_tl_req_arrive u_wr_arrive (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (arr_push[DIR_WR] && !new_take[DIR_WR]),
+      .push_data_i(arr_entry[DIR_WR]),
+      .valid_o    (wr_arr_valid_o),
+      .ready_i    (wr_arr_ready_i),
+      .data_o     (wr_arr_o),
+      .empty_o    (wr_arr_empty_o),
+      .count_o    (arr_count[DIR_WR])
   );
 
   // ===========================================================================
@@ -546,8 +615,8 @@ module pyl_tl_req_tags
     queued_d   = queued_q;
     r_done_d   = r_done_q;
     ended_d    = ended_q;
-    chunk_mask = ((32'd1 << {up_nbeats_i, 1'b0}) - 32'd1) << {up_beat_i, 1'b0};
-    chunk_resp = 32'(up_resp_i) << {up_beat_i, 1'b0};
+    chunk_mask = ((32'd1 << {rd_up_nbeats_i, 1'b0}) - 32'd1) << {rd_up_beat_i, 1'b0};
+    chunk_resp = 32'(rd_up_resp_i) << {rd_up_beat_i, 1'b0};
 
     // Session end frees tags still waiting for a late completion
     if (session_end_i) begin
@@ -561,30 +630,45 @@ module pyl_tl_req_tags
       end
     end
 
-    if (up_valid_i) begin
-      received_d[up_tag_i] = received_q[up_tag_i] + up_nbeats_i;
-      resp_d[up_tag_i]     = (resp_q[up_tag_i] & ~chunk_mask) | (chunk_resp & chunk_mask);
-      queued_d[up_tag_i]   = 1'b1;
-      if (up_last_i) begin
-        rx_done_d[up_tag_i] = 1'b1;
+    if (rd_up_valid_i) begin
+      received_d[rd_up_tag_i] = received_q[rd_up_tag_i] + rd_up_nbeats_i;
+      resp_d[rd_up_tag_i]     = (resp_q[rd_up_tag_i] & ~chunk_mask) | (chunk_resp & chunk_mask);
+      queued_d[rd_up_tag_i]   = 1'b1;
+      if (rd_up_last_i) begin
+        rx_done_d[rd_up_tag_i] = 1'b1;
       end
     end
 
-    if (late_last_i) begin
-      rx_done_d[late_tag_i] = 1'b1;
+    if (wr_up_valid_i) begin
+      received_d[wr_up_tag_i]  = 5'd1;
+      resp_d[wr_up_tag_i][1:0] = wr_up_resp_i;
+      queued_d[wr_up_tag_i]    = 1'b1;
+      rx_done_d[wr_up_tag_i]   = 1'b1;
     end
 
-    if (retire) begin
-      state_d[head_q]    = TAG_RETIRED;
-      answered_d[head_q] = 1'b1;
-      queued_d[head_q]   = 1'b1;
-      if (!session_up_i || ended_q[head_q]) begin
-        rx_done_d[head_q] = 1'b1;
+    if (rd_late_last_i) begin
+      rx_done_d[rd_late_tag_i] = 1'b1;
+    end
+    if (wr_late_last_i) begin
+      rx_done_d[wr_late_tag_i] = 1'b1;
+    end
+
+    for (int d = 0; d < DIRS; d++) begin
+      if (retire[d]) begin
+        state_d[head_q[d]]    = TAG_RETIRED;
+        answered_d[head_q[d]] = 1'b1;
+        queued_d[head_q[d]]   = 1'b1;
+        if (!session_up_i || ended_q[head_q[d]]) begin
+          rx_done_d[head_q[d]] = 1'b1;
+        end
       end
     end
 
     if (rs_done_i) begin
       r_done_d[rs_done_tag_i] = 1'b1;
+    end
+    if (bs_done_i) begin
+      r_done_d[bs_done_tag_i] = 1'b1;
     end
 
     for (int t = 0; t < TAGS; t++) begin
@@ -633,11 +717,14 @@ module pyl_tl_req_tags
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) begin
       info_q[tag_next_o] <= alloc_info_i;
-      base_q[tag_next_o] <= alloc_ptr_q[CBUF_ADDR_W-1:0];
-      res_q[tag_next_o]  <= res_tail_q;
+      base_q[tag_next_o] <= room_base;
+      res_q[tag_next_o]  <= res_next;
     end
-    if (up_valid_i) begin
-      stamp_q[up_tag_i] <= up_stamp_i;
+    if (rd_up_valid_i) begin
+      stamp_q[rd_up_tag_i] <= rd_up_stamp_i;
+    end
+    if (wr_up_valid_i) begin
+      stamp_q[wr_up_tag_i] <= wr_up_stamp_i;
     end
   end
 
@@ -664,11 +751,15 @@ module pyl_tl_req_tags
 
   assign tags_used_o = used_q;
 
-  assign lk_state_o = state_q[lk_tag_i];
-  assign lk_rx_done_o = rx_done_q[lk_tag_i];
-  assign lk_info_o = info_q[lk_tag_i];
-  assign lk_received_o = received_q[lk_tag_i];
-  assign lk_base_o = base_q[lk_tag_i];
+  assign rd_lk_state_o = state_q[rd_lk_tag_i];
+  assign rd_lk_rx_done_o = rx_done_q[rd_lk_tag_i];
+  assign rd_lk_info_o = info_q[rd_lk_tag_i];
+  assign rd_lk_received_o = received_q[rd_lk_tag_i];
+  assign rd_lk_base_o = base_q[rd_lk_tag_i];
+
+  assign wr_lk_state_o = state_q[wr_lk_tag_i];
+  assign wr_lk_rx_done_o = rx_done_q[wr_lk_tag_i];
+  assign wr_lk_info_o = info_q[wr_lk_tag_i];
 
   assign rs_info_o = info_q[rs_tag_i];
   assign rs_received_o = received_q[rs_tag_i];
@@ -677,32 +768,55 @@ module pyl_tl_req_tags
   assign rs_resp_o = resp_q[rs_tag_i];
   assign rs_base_o = base_q[rs_tag_i];
   assign rs_res_o = res_q[rs_tag_i];
-  assign arr_base_o = base_q[arr_o.tag];
+  assign rd_arr_base_o = base_q[rd_arr_o.tag];
 
-  assign busy_o = used_q != '0 || list_count_q != '0 || res_count_q != '0 || !arr_empty_o
-                  || timeout_o;
+  assign bs_info_o = info_q[bs_tag_i];
+  assign bs_received_o = received_q[bs_tag_i];
+  assign bs_answered_o = answered_q[bs_tag_i];
+  assign bs_stamp_o = stamp_q[bs_tag_i];
+  assign bs_resp_o = resp_q[bs_tag_i][1:0];
+
+  assign busy_o = used_q != '0 || list_count_q[DIR_RD] != '0 || list_count_q[DIR_WR] != '0
+                  || room_busy || !rd_arr_empty_o || !wr_arr_empty_o || timeout_o;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `PYL_ASSERT(a_take_offered, new_take_i |-> new_valid_o)
+  `PYL_ASSERT(a_rd_take_offered, rd_new_take_i |-> rd_new_valid_o)
+  `PYL_ASSERT(a_wr_take_offered, wr_new_take_i |-> wr_new_valid_o)
   `PYL_ASSERT(a_alloc_free, alloc_valid_i |-> tag_avail_o)
   `PYL_ASSERT(a_alloc_room, (alloc_valid_i && alloc_read_i) |-> room_ok_o)
   `PYL_ASSERT(a_append_out, append_valid_i |-> state_q[append_tag_i] == TAG_OUT)
-  `PYL_ASSERT(a_update_out, up_valid_i |-> state_q[up_tag_i] == TAG_OUT)
-  `PYL_ASSERT(a_list_bound, list_count_q <= (TAG_W + 1)'(TAGS))
-  `PYL_ASSERT(a_room_bound, room_free_q <= ROOM_W'(CBUF_SLOTS))
-  `PYL_ASSERT(a_release_order, rs_done_i |-> state_q[rs_done_tag_i] != TAG_FREE)
-  `PYL_ASSERT(a_push_in_turn, tag_push |-> !wait_q[push_tag])
+  `PYL_ASSERT(a_rd_update_out, rd_up_valid_i |-> state_q[rd_up_tag_i] == TAG_OUT)
+  `PYL_ASSERT(a_wr_update_out, wr_up_valid_i |-> state_q[wr_up_tag_i] == TAG_OUT)
+  `PYL_ASSERT(a_rd_update_kind, rd_up_valid_i |-> !info_q[rd_up_tag_i].is_write)
+  `PYL_ASSERT(a_wr_update_kind, wr_up_valid_i |-> info_q[wr_up_tag_i].is_write)
+  `PYL_ASSERT(a_list_bound, 32'(list_count_q[DIR_RD]) + 32'(list_count_q[DIR_WR]) <= TAGS)
+  `PYL_ASSERT(a_rd_list_kind, list_count_q[DIR_RD] != '0 |-> !info_q[head_q[DIR_RD]].is_write)
+  `PYL_ASSERT(a_wr_list_kind, list_count_q[DIR_WR] != '0 |-> info_q[head_q[DIR_WR]].is_write)
+  `PYL_ASSERT(a_rd_release_order, rs_done_i |-> state_q[rs_done_tag_i] != TAG_FREE)
+  `PYL_ASSERT(a_wr_release_order, bs_done_i |-> state_q[bs_done_tag_i] != TAG_FREE)
+  `PYL_ASSERT(a_rd_release_kind, rs_done_i |-> !info_q[rs_done_tag_i].is_write)
+  `PYL_ASSERT(a_wr_release_kind, bs_done_i |-> info_q[bs_done_tag_i].is_write)
+  `PYL_ASSERT(a_rd_push_in_turn, tag_push[DIR_RD] |-> !wait_q[push_tag[DIR_RD]])
+  `PYL_ASSERT(a_wr_push_in_turn, tag_push[DIR_WR] |-> !wait_q[push_tag[DIR_WR]])
+  `PYL_ASSERT(a_rd_push_kind, tag_push[DIR_RD] |-> !info_q[push_tag[DIR_RD]].is_write)
+  `PYL_ASSERT(a_wr_push_kind, tag_push[DIR_WR] |-> info_q[push_tag[DIR_WR]].is_write)
   `PYL_ASSERT(a_link_single, $onehot0(link_match))
   `PYL_ASSERT(a_link_fresh, (link_match & follower_valid_q) == '0)
-  `PYL_ASSERT(
-      a_link_before_use,
-      link_valid_q |-> !(up_valid_i && up_tag_i == link_tag_q) && !(retire && head_q == link_tag_q))
   `PYL_ASSERT(a_parked_held, (parked_q & free_vec) == '0)
-  `PYL_ASSERT(a_one_push, $onehot0({first_push, wake_push, retire_push}))
-  `PYL_ASSERT_KNOWN(a_known_ctrl, {tag_avail_o, room_ok_o, arr_valid_o, busy_o})
+  `PYL_ASSERT(a_rd_one_push, $onehot0({first_push[DIR_RD], wake_push[DIR_RD], retire_push[DIR_RD]}))
+  `PYL_ASSERT(a_wr_one_push, $onehot0({first_push[DIR_WR], wake_push[DIR_WR], retire_push[DIR_WR]}))
+  `PYL_ASSERT_KNOWN(a_known_ctrl, {tag_avail_o, room_ok_o, rd_arr_valid_o, wr_arr_valid_o, busy_o})
 `ifndef SYNTHESIS
+  // A tag is linked to its predecessor before any completion or timeout of it
+  logic link_in_use;
+  assign link_in_use = (rd_up_valid_i && rd_up_tag_i == link_tag_q)
+                     || (wr_up_valid_i && wr_up_tag_i == link_tag_q)
+                     || (retire[DIR_RD] && head_q[DIR_RD] == link_tag_q)
+                     || (retire[DIR_WR] && head_q[DIR_WR] == link_tag_q);
+  `PYL_ASSERT(a_link_before_use, link_valid_q |-> !link_in_use)
+
   // Write tags taken and not yet listed, whose answers go ahead of any local
   // write answer
   logic [1:0] unlisted_wr_q;
@@ -716,13 +830,18 @@ module pyl_tl_req_tags
   end
   `PYL_ASSERT(a_unlisted_wr_bound, unlisted_wr_q <= 2'd1)
   `PYL_ASSERT(a_local_wr_behind_tags,
-              (arr_push && arr_entry.is_local && arr_entry.is_write) |-> unlisted_wr_q == '0)
+              (arr_push[DIR_WR] && arr_entry[DIR_WR].is_local) |-> unlisted_wr_q == '0)
 `endif
-  `PYL_COVER(c_timeout, retire && session_up_i)
-  `PYL_COVER(c_ended_retire, retire && session_up_i && ended_q[head_q])
+  `PYL_ASSERT(a_one_timeout, !(&timed_out))
+  `PYL_COVER(c_timeout, |timed_out)
+  `PYL_COVER(c_timeout_turn, retire_can[DIR_WR] && !retire[DIR_WR])
+  `PYL_COVER(c_two_retires, &retire)
+  `PYL_COVER(c_ended_retire, retire[DIR_RD] && session_up_i && ended_q[head_q[DIR_RD]])
   `PYL_COVER(c_tags_exhausted, !tag_avail_o)
-  `PYL_COVER(c_room_short, !room_ok_o && res_count_q != '0)
-  `PYL_COVER(c_parked, first_park)
-  `PYL_COVER(c_wake, wake_push)
+  `PYL_COVER(c_parked, |first_park)
+  `PYL_COVER(c_wake, |wake_push)
+  `PYL_COVER(c_two_updates, rd_up_valid_i && wr_up_valid_i)
+  `PYL_COVER(c_two_unlinks, &unlink)
+  `PYL_COVER(c_two_pushes, &arr_push)
 
 endmodule

@@ -58,6 +58,13 @@ module tb_tl_req;
   int    reorder;
   int    lose_count;
   int    chunk_gap;
+  int    one_chunk;
+  int    cpl_pct;
+  int    no_posted;
+  int    meet_beats;
+  int    meet_wr_at;
+  int    meet_r_stall;
+  int    meet_rounds;
   int    errors;
 
   initial begin
@@ -93,6 +100,13 @@ module tb_tl_req;
     if (!$value$plusargs("reorder=%d", reorder)) reorder = 0;
     if (!$value$plusargs("lose=%d", lose_count)) lose_count = 0;
     if (!$value$plusargs("chunk_gap=%d", chunk_gap)) chunk_gap = 0;
+    if (!$value$plusargs("one_chunk=%d", one_chunk)) one_chunk = 0;
+    if (!$value$plusargs("cpl_pct=%d", cpl_pct)) cpl_pct = 70;
+    if (!$value$plusargs("no_posted=%d", no_posted)) no_posted = 0;
+    if (!$value$plusargs("meet_beats=%d", meet_beats)) meet_beats = 0;
+    if (!$value$plusargs("meet_wr_at=%d", meet_wr_at)) meet_wr_at = 0;
+    if (!$value$plusargs("meet_r_stall=%d", meet_r_stall)) meet_r_stall = 0;
+    if (!$value$plusargs("meet_rounds=%d", meet_rounds)) meet_rounds = 4;
     void'($urandom(seed));
     errors = 0;
   end
@@ -131,9 +145,12 @@ module tb_tl_req;
   logic                        np_valid;
   logic                        np_ready;
   msg_beat_t                   np_beat;
-  logic                        cpl_valid;
-  logic                        cpl_ready;
-  msg_beat_t                   cpl_beat;
+  logic                        rd_cpl_valid;
+  logic                        rd_cpl_ready;
+  msg_beat_t                   rd_cpl_beat;
+  logic                        wr_cpl_valid;
+  logic                        wr_cpl_ready;
+  msg_beat_t                   wr_cpl_beat;
   logic        [  STAMP_W-1:0] p_done;
   logic                        session_up;
   logic                        session_end;
@@ -145,7 +162,8 @@ module tb_tl_req;
 
   pyl_clk_gate u_gate (
       .clk_i    (clk),
-      .en_i     (busy | aw_valid | w_valid | ar_valid | cpl_valid | session_end | ~rst_n),
+      .en_i     (busy | aw_valid | w_valid | ar_valid | rd_cpl_valid | wr_cpl_valid | session_end
+                 | ~rst_n),
       .test_en_i(1'b0),
       .gclk_o   (unit_clk)
   );
@@ -174,9 +192,12 @@ module tb_tl_req;
       .np_valid_o   (np_valid),
       .np_ready_i   (np_ready),
       .np_beat_o    (np_beat),
-      .cpl_valid_i  (cpl_valid),
-      .cpl_ready_o  (cpl_ready),
-      .cpl_beat_i   (cpl_beat),
+      .rd_cpl_valid_i(rd_cpl_valid),
+      .rd_cpl_ready_o(rd_cpl_ready),
+      .rd_cpl_beat_i (rd_cpl_beat),
+      .wr_cpl_valid_i(wr_cpl_valid),
+      .wr_cpl_ready_o(wr_cpl_ready),
+      .wr_cpl_beat_i (wr_cpl_beat),
       .p_done_i     (p_done),
       .session_up_i (session_up),
       .session_end_i(session_end),
@@ -205,6 +226,8 @@ module tb_tl_req;
     bit           posted;
     bit           local_ans;
     bit           lenient;
+    bit           slow;
+    bit           open_at_end;
     bit           last_chunk_in;
     int           first_txn;
     int           ntxn;
@@ -431,6 +454,10 @@ module tb_tl_req;
         default: bu.len = $urandom % 20;
       endcase
     end
+    // One transaction per burst, and for reads one completion chunk
+    if (one_chunk != 0) begin
+      bu.len = is_write ? bu.len % 16 : bu.len % beats_per_chunk(bu.size);
+    end
     bytes = 1 << bu.size;
     span  = (bu.burst == 0) ? bytes : (bu.len + 1) * bytes;
     while (span > 4096) begin
@@ -446,12 +473,15 @@ module tb_tl_req;
       if (bu.burst == 1) bu.addr += $urandom % bytes;
     end
     bu.cache = $urandom % 16;
+    if (no_posted != 0) bu.cache[0] = 1'b0;
     bu.prot = $urandom % 8;
     bu.qos = $urandom % 16;
     bu.relaxed = chance(20);
     bu.posted = 0;
     bu.local_ans = 0;
     bu.lenient = 0;
+    bu.slow = 0;
+    bu.open_at_end = 0;
     bu.last_chunk_in = 0;
     bu.beats_out = 0;
     bu.done = 0;
@@ -839,12 +869,29 @@ module tb_tl_req;
   } far_s;
 
   far_s  far_q[$];
-  slot_v cpl_msg[$];
-  int    cpl_pos;
-  longint cpl_eop_at;
-  longint cpl_eops[$];
-  bit    cpl_abort;
-  int    cpl_stamp;
+  // A completion taken from the far side, with the cycle of its last beat
+  typedef struct {
+    int     txn;
+    int     first;
+    bit     timed;
+    longint at;
+  } cpl_log_s;
+
+  // Read completions go out on one stream and write completions on the other
+  slot_v    rd_msg[$];
+  int       rd_pos;
+  longint   rd_eop_at;
+  longint   rd_eops[$];
+  bit       rd_abort;
+  cpl_log_s rd_meta;
+  cpl_log_s rd_log[$];
+  cpl_log_s wr_meta;
+  cpl_log_s wr_log[$];
+  int     rd_stamp;
+  slot_v  wr_msg[$];
+  longint wr_eop_at;
+  longint wr_eops[$];
+  int     wr_stamp;
   int    withheld_left;
   int    last_stamp;
   int    bogus_left;
@@ -899,16 +946,19 @@ module tb_tl_req;
     // Near the timeout the outcome is either, so the bench accepts both
     if (timeout_cycles > 0 && longint'(cycle) - txns[ti].sent_at > longint'(timeout_cycles) - 40) begin
       bursts[txns[ti].burst].lenient = 1;
+      bursts[txns[ti].burst].slow = 1;
     end
     if (timeout_cycles > 0 && longint'(cycle) - txns[ti].sent_at > longint'(timeout_cycles) * 2 + 40) begin
       late = 1;
     end
-    cpl_msg.delete();
     if (far_q[fi].is_write) begin
       automatic int resp = (txns[ti].force_resp >= 0) ? txns[ti].force_resp : pick_resp();
       h = make_header(0, 4'h8, tag, bu.id, 0, 0, 1, 0, bu.relaxed, bu.qos);
       h[65:64] = 2'(resp);
-      cpl_msg.push_back(h);
+      wr_msg.delete();
+      wr_msg.push_back(h);
+      wr_stamp = stamp;
+      wr_meta  = '{txn: ti, first: 0, timed: !late, at: 0};
       if (!late) begin
         txns[ti].resp[0] = resp;
         txns[ti].stamp[0] = stamp;
@@ -922,6 +972,7 @@ module tb_tl_req;
       automatic int first = 0;
       int left;
       int cnt;
+      rd_msg.delete();
       while (first < 16 && txns[ti].beat_sent[first]) first++;
       if (late) first = txns[ti].resp[15];
       left = txns[ti].axlen + 1 - first;
@@ -950,7 +1001,7 @@ module tb_tl_req;
           for (int by = 0; by < 16 && s * 16 + by < (1 << bu.size); by++) begin
             sl[by*8+:8] = mem_byte(base + s * 16 + by);
           end
-          cpl_msg.push_back(sl);
+          rd_msg.push_back(sl);
         end
         if (!late) begin
           txns[ti].resp[n] = resp;
@@ -958,7 +1009,10 @@ module tb_tl_req;
           txns[ti].beat_sent[n] = 1;
         end
       end
-      cpl_msg.push_front(h);
+      rd_msg.push_front(h);
+      rd_stamp = stamp;
+      rd_abort = 0;
+      rd_meta  = '{txn: ti, first: first, timed: !late, at: 0};
       if (late) txns[ti].resp[15] = first + cnt;
       if (first + cnt == txns[ti].axlen + 1) begin
         far_q.delete(fi);
@@ -967,8 +1021,6 @@ module tb_tl_req;
         far_q[fi].ready_at = cycle + ((chunk_gap > 0) ? chunk_gap : $urandom % 8);
       end
     end
-    cpl_stamp = stamp;
-    cpl_abort = 0;
   endtask
 
   // The receiver stamps in arrival order, so stamps never go back
@@ -986,11 +1038,12 @@ module tb_tl_req;
     for (int t = 0; t < 64; t++) begin
       if (!tag_busy[t] && tags_idle(t)) tag = t;
     end
-    cpl_msg.delete();
-    cpl_msg.push_back(make_header(1, 4'h9, tag, 7, 0, 1, 1, 0, 0, 0));
-    cpl_msg.push_back('0);
-    cpl_stamp = int'(p_done);
-    cpl_abort = 0;
+    rd_msg.delete();
+    rd_msg.push_back(make_header(1, 4'h9, tag, 7, 0, 1, 1, 0, 0, 0));
+    rd_msg.push_back('0);
+    rd_stamp = int'(p_done);
+    rd_abort = 0;
+    rd_meta  = '{txn: -1, first: 0, timed: 0, at: 0};
     unexpected_sent++;
   endtask
 
@@ -999,87 +1052,149 @@ module tb_tl_req;
     return 1;
   endfunction
 
+  // Far transactions whose completion may go next on the stream of their
+  // direction. Writes share one AWID at the far port, and reads keep theirs,
+  // unless the test reorders completions.
+  function automatic void far_eligible(bit is_write, ref int eligible[$]);
+    eligible.delete();
+    foreach (far_q[i]) begin
+      automatic bit oldest = 1;
+      if (far_q[i].is_write != is_write) continue;
+      for (int j = 0; j < i; j++) begin
+        if (reorder != 0 || far_q[j].lost || far_q[i].lost) continue;
+        if (far_q[j].is_write && far_q[i].is_write) oldest = 0;
+        if (!far_q[j].is_write && !far_q[i].is_write
+            && bursts[txns[far_q[j].txn].burst].id == bursts[txns[far_q[i].txn].burst].id)
+          oldest = 0;
+      end
+      if (oldest && far_q[i].ready_at <= longint'(cycle)) eligible.push_back(i);
+    end
+    // A directed order names the transaction to complete next
+    if (far_pick.size() > 0) begin
+      eligible.delete();
+      foreach (far_q[i]) begin
+        if (far_q[i].txn == far_pick[0] && far_q[i].is_write == is_write
+            && far_q[i].ready_at <= longint'(cycle))
+          eligible.push_back(i);
+      end
+    end
+  endfunction
+
+  function automatic void far_picked();
+    if (far_pick.size() > 0) begin
+      automatic bit open = 0;
+      foreach (far_q[i]) if (far_q[i].txn == far_pick[0]) open = 1;
+      if (!open) void'(far_pick.pop_front());
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      cpl_valid <= 1'b0;
-      cpl_msg.delete();
-      cpl_pos = 0;
+      rd_cpl_valid <= 1'b0;
+      wr_cpl_valid <= 1'b0;
+      rd_msg.delete();
+      wr_msg.delete();
+      rd_pos = 0;
       far_q.delete();
     end else begin
-      if (cpl_valid && cpl_ready) begin
-        if (cpl_beat.eop) begin
-          cpl_eop_at = longint'(cycle);
-          cpl_eops.push_back(cpl_eop_at);
-          cpl_msg.delete();
-          cpl_pos = 0;
+      automatic int eligible[$];
+      if (rd_cpl_valid && rd_cpl_ready) begin
+        if (rd_cpl_beat.eop) begin
+          rd_eop_at = longint'(cycle);
+          rd_eops.push_back(rd_eop_at);
+          rd_meta.at = rd_eop_at;
+          rd_log.push_back(rd_meta);
+          rd_msg.delete();
+          rd_pos = 0;
         end else begin
-          cpl_pos += int'(cpl_beat.count) + int'(cpl_beat.sop);
+          rd_pos += int'(rd_cpl_beat.count) + int'(rd_cpl_beat.sop);
         end
       end
-      if (cpl_msg.size() == 0 && inject_q.size() > 0 && !(cpl_valid && !cpl_ready)) begin
-        automatic msg_s m = inject_q.pop_front();
-        cpl_msg    = m.slots;
-        cpl_stamp  = int'(p_done);
-        cpl_abort  = 0;
-      end else if (cpl_msg.size() == 0 && session_up && !hold_cpl && !(cpl_valid && !cpl_ready)) begin
-        automatic int eligible[$];
-        // Writes share one AWID at the far port, and reads keep theirs, unless
-        // the test reorders completions
-        foreach (far_q[i]) begin
-          automatic bit oldest = 1;
-          for (int j = 0; j < i; j++) begin
-            if (reorder != 0 || far_q[j].lost || far_q[i].lost) continue;
-            if (far_q[j].is_write && far_q[i].is_write) oldest = 0;
-            if (!far_q[j].is_write && !far_q[i].is_write
-                && bursts[txns[far_q[j].txn].burst].id == bursts[txns[far_q[i].txn].burst].id)
-              oldest = 0;
+      if (wr_cpl_valid && wr_cpl_ready) begin
+        wr_eop_at = longint'(cycle);
+        wr_eops.push_back(wr_eop_at);
+        wr_meta.at = wr_eop_at;
+        wr_log.push_back(wr_meta);
+        wr_msg.delete();
+      end
+
+      // Read stream: injected messages in order, then the far side
+      if (rd_msg.size() == 0 && !(rd_cpl_valid && !rd_cpl_ready)) begin
+        if (inject_q.size() > 0) begin
+          if (inject_q[0].slots[0][7:4] != 4'h8) begin
+            automatic msg_s m = inject_q.pop_front();
+            rd_msg   = m.slots;
+            rd_stamp = int'(p_done);
+            rd_abort = 0;
+            rd_meta  = '{txn: -1, first: 0, timed: 0, at: 0};
           end
-          if (oldest && far_q[i].ready_at <= longint'(cycle)) eligible.push_back(i);
-        end
-        // A directed order names the transaction to complete next
-        if (far_pick.size() > 0) begin
-          eligible.delete();
-          foreach (far_q[i]) begin
-            if (far_q[i].txn == far_pick[0] && far_q[i].ready_at <= longint'(cycle))
-              eligible.push_back(i);
-          end
-        end
-        if (bogus_left > 0 && chance(2)) begin
-          bogus_left--;
-          build_bogus();
-        end else if (eligible.size() > 0 && chance(70)) begin
-          build_completion(eligible[$urandom%eligible.size()]);
-          if (far_pick.size() > 0) begin
-            automatic bit open = 0;
-            foreach (far_q[i]) if (far_q[i].txn == far_pick[0]) open = 1;
-            if (!open) void'(far_pick.pop_front());
+        end else if (session_up && !hold_cpl) begin
+          far_eligible(0, eligible);
+          if (bogus_left > 0 && chance(2)) begin
+            bogus_left--;
+            build_bogus();
+          end else if (eligible.size() > 0 && chance(cpl_pct)) begin
+            build_completion(eligible[$urandom%eligible.size()]);
+            far_picked();
           end
         end
       end
-      if (cpl_msg.size() > 0 && cpl_pos < cpl_msg.size()) begin
+
+      // Write stream
+      if (wr_msg.size() == 0 && !(wr_cpl_valid && !wr_cpl_ready)) begin
+        if (inject_q.size() > 0) begin
+          if (inject_q[0].slots[0][7:4] == 4'h8) begin
+            automatic msg_s m = inject_q.pop_front();
+            wr_msg   = m.slots;
+            wr_stamp = int'(p_done);
+            wr_meta  = '{txn: -1, first: 0, timed: 0, at: 0};
+          end
+        end else if (session_up && !hold_cpl) begin
+          far_eligible(1, eligible);
+          if (eligible.size() > 0 && chance(cpl_pct)) begin
+            build_completion(eligible[$urandom%eligible.size()]);
+            far_picked();
+          end
+        end
+      end
+
+      if (rd_msg.size() > 0 && rd_pos < rd_msg.size()) begin
         // The sop beat carries the header beside up to four slots
         automatic msg_beat_t mb = '0;
-        automatic int first = (cpl_pos == 0) ? 1 : cpl_pos;
-        automatic int rest = cpl_msg.size() - first;
-        if (cpl_pos == 0) mb.hdr = cpl_msg[0];
+        automatic int first = (rd_pos == 0) ? 1 : rd_pos;
+        automatic int rest = rd_msg.size() - first;
+        if (rd_pos == 0) mb.hdr = rd_msg[0];
         mb.count = 3'((rest > 4) ? 4 : rest);
 
         // The receiver can end the sop beat of 5 to 7 data slots early, once
         // the rest fits in one beat
-        if (cpl_pos == 0 && rest inside {[5 : 7]} && chance(50)) begin
+        if (rd_pos == 0 && rest inside {[5 : 7]} && chance(50)) begin
           mb.count = 3'(rest - 4 + int'($urandom % (8 - rest)));
         end
         for (int s = 0; s < 4; s++) begin
-          if (first + s < cpl_msg.size()) mb.slots[s] = cpl_msg[first+s];
+          if (first + s < rd_msg.size()) mb.slots[s] = rd_msg[first+s];
         end
-        mb.sop   = cpl_pos == 0;
+        mb.sop   = rd_pos == 0;
         mb.eop   = rest <= 4;
-        mb.abort = mb.eop && cpl_abort;
-        mb.stamp = 16'(cpl_stamp);
-        cpl_valid <= 1'b1;
-        cpl_beat  <= mb;
+        mb.abort = mb.eop && rd_abort;
+        mb.stamp = 16'(rd_stamp);
+        rd_cpl_valid <= 1'b1;
+        rd_cpl_beat  <= mb;
       end else begin
-        cpl_valid <= 1'b0;
+        rd_cpl_valid <= 1'b0;
+      end
+
+      // A write completion is one beat of its header alone
+      if (wr_msg.size() > 0) begin
+        automatic msg_beat_t mb = '0;
+        mb.hdr   = wr_msg[0];
+        mb.sop   = 1'b1;
+        mb.eop   = 1'b1;
+        mb.stamp = 16'(wr_stamp);
+        wr_cpl_valid <= 1'b1;
+        wr_cpl_beat  <= mb;
+      end else begin
+        wr_cpl_valid <= 1'b0;
       end
     end
   end
@@ -1103,6 +1218,17 @@ module tb_tl_req;
   longint r_valid_at;
   longint b_valid_at;
   longint r_taken[$];
+  longint b_taken[$];
+
+  // Every R beat and B taken, with its burst and the beat's place in it
+  typedef struct {
+    int     burst;
+    int     beat;
+    longint at;
+  } take_log_s;
+
+  take_log_s r_log[$];
+  take_log_s b_log[$];
 
   always @(negedge clk) begin
     while (np_closed.size() > 0) np_open[np_closed.pop_front()]--;
@@ -1148,6 +1274,7 @@ module tb_tl_req;
                 fail($sformatf("R beat %0d of burst %0d without data is not SLVERR/0", g, bi));
             end
           end
+          r_log.push_back('{burst: bi, beat: g, at: longint'(cycle)});
           bursts[bi].beats_out++;
           if (r.last) begin
             void'(rd_order[id].pop_front());
@@ -1187,6 +1314,7 @@ module tb_tl_req;
             if (!(int'(b.resp) == worst && all_sent) && b.resp < 2'd2)
               fail("BRESP of an unanswered write is not an error");
           end
+          b_log.push_back('{burst: bi, beat: 0, at: longint'(cycle)});
           if (!bu.posted) np_closed.push_back(bu.id);
           bursts[bi].bresp = int'(b.resp);
           bursts[bi].done = 1;
@@ -1194,6 +1322,7 @@ module tb_tl_req;
         end
       end
       if (r_valid && r_ready) r_taken.push_back(longint'(cycle));
+      if (b_valid && b_ready) b_taken.push_back(longint'(cycle));
       if (r_valid && r_valid_at < 0) r_valid_at = longint'(cycle);
       if (b_valid && b_valid_at < 0) b_valid_at = longint'(cycle);
       r_ready <= chance(r_ready_pct);
@@ -1225,8 +1354,10 @@ module tb_tl_req;
 
   task automatic forget_session();
     foreach (bursts[i]) if (!bursts[i].done) bursts[i].lenient = 1;
+    foreach (rd_order[id]) foreach (rd_order[id][k]) bursts[rd_order[id][k]].open_at_end = 1;
+    foreach (wr_order[id]) foreach (wr_order[id][k]) bursts[wr_order[id][k]].open_at_end = 1;
     foreach (tag_busy[t]) tag_busy[t] = 0;
-    if (cpl_msg.size() > 0) cpl_abort = 1;
+    if (rd_msg.size() > 0) rd_abort = 1;
     far_q.delete();
     np_wr_txn = -1;
     drops_done++;
@@ -1290,6 +1421,8 @@ module tb_tl_req;
     bu.posted = 0;
     bu.local_ans = 0;
     bu.lenient = 0;
+    bu.slow = 0;
+    bu.open_at_end = 0;
     bu.last_chunk_in = 0;
     bu.beats_out = 0;
     bu.done = 0;
@@ -1325,7 +1458,7 @@ module tb_tl_req;
     lat_rd = int'(np_first_at - ar_taken_at);
     $display("MEASURE %s ar_to_np_slot_cycles %0d", test_name, lat_rd);
     while (r_valid_at < 0) @(posedge clk);
-    lat_r = int'(r_valid_at - cpl_eop_at);
+    lat_r = int'(r_valid_at - rd_eop_at);
     $display("MEASURE %s cpl_to_rvalid_cycles %0d", test_name, lat_r);
     repeat (200) @(posedge clk);
     p_first_at = -1;
@@ -1341,7 +1474,7 @@ module tb_tl_req;
     lat_npw = int'(np_eop_at - aw_taken_at);
     $display("MEASURE %s aw_to_np_wr_eop_cycles %0d", test_name, lat_npw);
     while (b_valid_at < 0) @(posedge clk);
-    lat_b = int'(b_valid_at - cpl_eop_at);
+    lat_b = int'(b_valid_at - wr_eop_at);
     $display("MEASURE %s cpl_to_bvalid_cycles %0d", test_name, lat_b);
     if (lat_rd > 2) fail($sformatf("AR to NP slot took %0d cycles", lat_rd));
     if (lat_wr > 2) fail($sformatf("W to P slot took %0d cycles", lat_wr));
@@ -1387,17 +1520,20 @@ module tb_tl_req;
   // cycles allowed from rx_axis to RVALID.
   task automatic chunk_read_latency(int size);
     int bpc = beats_per_chunk(size);
-    cpl_eops.delete();
+    rd_eops.delete();
     r_taken.delete();
     make_read(5, 64'h9000, 15, size);
     wait_drained(5000);
-    if (cpl_eops.size() != (16 + bpc - 1) / bpc || r_taken.size() != 16) begin
+    if (rd_eops.size() != (16 + bpc - 1) / bpc || r_taken.size() != 16) begin
       fail($sformatf("%0d chunks and %0d R beats seen for a 16-beat read of size %0d",
-                     cpl_eops.size(), r_taken.size(), size));
+     rd_eops.size(),
+     r_taken.size(),
+     size
+     ));
       return;
     end
-    foreach (cpl_eops[k]) begin
-      automatic longint lat = r_taken[k*bpc] - cpl_eops[k];
+    foreach (rd_eops[k]) begin
+      automatic longint lat = r_taken[k*bpc] - rd_eops[k];
       $display("MEASURE %s chunk_to_rvalid_cycles %0d size %0d chunk %0d", test_name, lat, size,
                k);
       if (lat > 3)
@@ -1745,6 +1881,7 @@ module tb_tl_req;
     make_simple(1, 64'h60000, 6, 0, '1);
     bursts[$].id = 10;
     wr_next = bursts.size() - 1;
+    txns[bursts[wr_next].first_txn].force_resp = 0;
     wait_drained(20000);
 
     if (!bursts[bi].done) fail("write cut at its last grant not answered");
@@ -1768,7 +1905,7 @@ module tb_tl_req;
     for (int i = 0; i < data_slots; i++) m.slots.push_back('0);
     inject_q.push_back(m);
     if (counted) unexpected_sent++;
-    while (inject_q.size() > 0 || cpl_msg.size() > 0) @(posedge clk);
+    while (inject_q.size() > 0 || rd_msg.size() > 0 || wr_msg.size() > 0) @(posedge clk);
     repeat (10) @(posedge clk);
     if (unexpected_seen != unexpected_sent)
       fail($sformatf("%0d unexpected completions counted, %0d expected after header %s",
@@ -1925,6 +2062,178 @@ module tb_tl_req;
     if (tags_used != 0) fail($sformatf("%0d tags held after the cut", tags_used));
   endtask
 
+  // ===========================================================================
+  // Directed: a read and a write completion close together
+  // ===========================================================================
+  // A read of meet_beats 16-byte beats of ID 2 and a one-beat 4-byte device
+  // write of ID 1 are sent, and their completions are put on the two streams
+  // meet_wr_at cycles apart (the write first when negative). R and B have no
+  // order between them and each channel is idle and ready, so each first
+  // RVALID or BVALID must follow the beat of its own completion within the
+  // bound of section 7.5, of which the receiver takes one cycle. With
+  // meet_r_stall the R channel is stopped, and only the B is timed.
+  task automatic far_index(int ti, output int fi);
+    fi = -1;
+    foreach (far_q[i]) if (far_q[i].txn == ti) fi = i;
+    if (fi < 0) fail($sformatf("transaction %0d is not outstanding at the far side", ti));
+  endtask
+
+  task automatic meet_round(int round);
+    int     rd_bi;
+    int     wr_bi;
+    int     rd_ti;
+    int     wr_ti;
+    int     fi;
+    int     lat_r;
+    int     lat_b;
+    longint rd_at;
+    longint wr_at;
+    make_np(0, 2, 64'h1_0000 + 64'h100 * round, meet_beats - 1, 4);
+    rd_bi = bursts.size() - 1;
+    make_simple(1, 64'h2_0000 + 64'h100 * round, 2, 0, 64'h0f);
+    bursts[$].id = 1;
+    wr_bi = bursts.size() - 1;
+    rd_ti = bursts[rd_bi].first_txn;
+    wr_ti = bursts[wr_bi].first_txn;
+    while (!txns[rd_ti].sent || !txns[wr_ti].sent) @(posedge clk);
+    repeat (10) @(posedge clk);
+    txns[rd_ti].force_resp = 0;
+    txns[wr_ti].force_resp = 0;
+    r_ready_pct = (meet_r_stall != 0) ? 0 : 100;
+    repeat (2) @(posedge clk);
+
+    // Completions are built between edges, so each goes out in the next cycle
+    r_valid_at = -1;
+    b_valid_at = -1;
+    rd_eops.delete();
+    wr_eops.delete();
+    @(negedge clk);
+    if (meet_wr_at < 0) begin
+      far_index(wr_ti, fi);
+      if (fi >= 0) build_completion(fi);
+      repeat (-meet_wr_at) @(negedge clk);
+    end
+    far_index(rd_ti, fi);
+    if (fi >= 0) build_completion(fi);
+    if (meet_wr_at >= 0) begin
+      repeat (meet_wr_at) @(negedge clk);
+      far_index(wr_ti, fi);
+      if (fi >= 0) build_completion(fi);
+    end
+    while (rd_eops.size() == 0 || wr_eops.size() == 0) @(posedge clk);
+    rd_at = rd_eops[0];
+    wr_at = wr_eops[0];
+    if (rd_eops.size() != 1) fail("read completion took more than one beat");
+    if (wr_at - rd_at != longint'(meet_wr_at))
+      fail($sformatf(
+           "write completion %0d cycles after the read, expected %0d", wr_at - rd_at, meet_wr_at));
+    repeat (12) @(posedge clk);
+    lat_b = int'(b_valid_at - wr_at);
+    $display("MEASURE %s round %0d cpl_to_bvalid_cycles %0d", test_name, round, lat_b);
+    if (b_valid_at < 0) fail("no BVALID within 12 cycles of the write completion");
+    else if (lat_b > 3) fail($sformatf("completion to BVALID took %0d cycles", lat_b));
+    if (meet_r_stall == 0) begin
+      lat_r = int'(r_valid_at - rd_at);
+      $display("MEASURE %s round %0d cpl_to_rvalid_cycles %0d", test_name, round, lat_r);
+      if (r_valid_at < 0) fail("no RVALID within 12 cycles of the read completion");
+      else if (lat_r > 3) fail($sformatf("completion to RVALID took %0d cycles", lat_r));
+    end else if (r_valid_at >= 0 && bursts[rd_bi].beats_out != 0) begin
+      fail("R beat taken while R is stopped");
+    end
+    r_ready_pct = 100;
+    wait_drained(2000);
+    if (bursts[rd_bi].beats_out != meet_beats || !bursts[wr_bi].done)
+      fail("read or write of the round not answered");
+  endtask
+
+  task automatic cpl_meet();
+    hold_cpl     = 1;
+    np_ready_pct = 100;
+    p_ready_pct  = 100;
+    b_ready_pct  = 100;
+    r_ready_pct  = 100;
+    repeat (20) @(posedge clk);
+    for (int round = 0; round < meet_rounds; round++) meet_round(round);
+  endtask
+
+  // ===========================================================================
+  // Random mix: latency of each completion that finds its channel idle
+  // ===========================================================================
+  // R and B are always ready and no stamp waits. A completion is timed when
+  // the handshake before its own first R beat or its B on that channel came
+  // before the completion's last beat, so that nothing of its channel went
+  // ahead of it. It must then reach RVALID or BVALID within the bound,
+  // whatever happens on the other channel. Bursts that were open at a session
+  // end or came near their timeout, late completions, and writes split into
+  // more than one transaction are not timed.
+  function automatic bit near(longint at, longint others[$]);
+    foreach (others[i]) if (others[i] >= at - 3 && others[i] <= at + 3) return 1;
+    return 0;
+  endfunction
+
+  task automatic check_mix_latency();
+    int checked_r = 0;
+    int checked_b = 0;
+    int met_r = 0;
+    int met_b = 0;
+    int worst_r = 0;
+    int worst_b = 0;
+    foreach (rd_log[i]) begin
+      automatic cpl_log_s c = rd_log[i];
+      automatic int bi;
+      automatic int g;
+      automatic int k = -1;
+      if (!c.timed) continue;
+      bi = txns[c.txn].burst;
+      if (bursts[bi].slow || bursts[bi].open_at_end || bursts[bi].local_ans) continue;
+      g = 16 * (c.txn - bursts[bi].first_txn) + c.first;
+      foreach (r_log[j]) if (k < 0 && r_log[j].burst == bi && r_log[j].beat == g) k = j;
+      if (k < 0) begin
+        fail($sformatf("no R beat for the read completion of cycle %0d", c.at));
+        continue;
+      end
+      if (k == 0 || r_log[k-1].at < c.at) begin
+        automatic int lat = int'(r_log[k].at - c.at);
+        checked_r++;
+        met_r += int'(near(c.at, wr_eops));
+        if (lat > worst_r) worst_r = lat;
+        if (lat > 3)
+          fail($sformatf(
+               "read completion of cycle %0d to its first RVALID took %0d cycles", c.at, lat));
+      end
+    end
+    foreach (wr_log[i]) begin
+      automatic cpl_log_s c = wr_log[i];
+      automatic int bi;
+      automatic int k = -1;
+      if (!c.timed) continue;
+      bi = txns[c.txn].burst;
+      if (bursts[bi].slow || bursts[bi].open_at_end || bursts[bi].local_ans || bursts[bi].ntxn != 1)
+        continue;
+      foreach (b_log[j]) if (k < 0 && b_log[j].burst == bi) k = j;
+      if (k < 0) begin
+        fail($sformatf("no B for the write completion of cycle %0d", c.at));
+        continue;
+      end
+      if (k == 0 || b_log[k-1].at < c.at) begin
+        automatic int lat = int'(b_log[k].at - c.at);
+        checked_b++;
+        met_b += int'(near(c.at, rd_eops));
+        if (lat > worst_b) worst_b = lat;
+        if (lat > 3)
+          fail($sformatf("write completion of cycle %0d to its BVALID took %0d cycles", c.at, lat));
+      end
+    end
+
+    // Timed completions with one of the other direction within three cycles
+    $display("MEASURE %s idle_reads_timed %0d near_write %0d worst_cpl_to_rvalid_cycles %0d",
+             test_name, checked_r, met_r, worst_r);
+    $display("MEASURE %s idle_writes_timed %0d near_read %0d worst_cpl_to_bvalid_cycles %0d",
+             test_name, checked_b, met_b, worst_b);
+    if (checked_r < 20 || checked_b < 20 || met_r < 10 || met_b < 10)
+      fail("too few completions found their channel idle beside one of the other direction");
+  endtask
+
   initial begin
     rst_n = 1'b0;
     hold_cpl = 0;
@@ -1943,7 +2252,8 @@ module tb_tl_req;
     aw_valid = 1'b0;
     w_valid = 1'b0;
     ar_valid = 1'b0;
-    cpl_valid = 1'b0;
+    rd_cpl_valid = 1'b0;
+    wr_cpl_valid = 1'b0;
     p_ready = 1'b0;
     np_ready = 1'b0;
     answered_bursts = 0;
@@ -1957,7 +2267,8 @@ module tb_tl_req;
     p_first_at = 0;
     r_valid_at = 0;
     b_valid_at = 0;
-    cpl_eop_at = 0;
+    rd_eop_at = 0;
+    wr_eop_at = 0;
     unexpected_sent = 0;
     last_stamp = 0;
     unexpected_seen = 0;
@@ -2025,6 +2336,8 @@ module tb_tl_req;
       posted_held_down();
     end else if (test_name == "cut_tag_then_local") begin
       cut_tag_then_local();
+    end else if (meet_beats > 0) begin
+      cpl_meet();
     end else begin
       for (int i = 0; i < long_reads; i++) make_burst(0, 1);
       for (int i = 0; i < n_writes || i < n_reads; i++) begin
@@ -2067,6 +2380,7 @@ module tb_tl_req;
         session_up <= 1'b1;
       end
       wait_drained(200000);
+      if (test_name inside {"cpl_mix_latency", "cpl_mix_latency_end"}) check_mix_latency();
       if (test_name == "session_down") begin
         foreach (bursts[i])
         if (!bursts[i].local_ans) fail("burst carried while the session is down");
@@ -2075,7 +2389,26 @@ module tb_tl_req;
 
     repeat (50) @(posedge clk);
     if (exp_p.size() != 0) fail($sformatf("%0d P messages never sent", exp_p.size()));
-    if (exp_npw.size() != 0 || exp_rd.size() != 0) fail("NP messages never sent");
+    if (exp_npw.size() != 0 || exp_rd.size() != 0) begin
+      fail($sformatf("%0d NP write and %0d read messages never sent", exp_npw.size(), exp_rd.size()
+           ));
+      foreach (exp_rd[i])
+      $display(
+          "INFO read never sent: txn %0d burst %0d local %0d done %0d",
+          exp_rd[i],
+          txns[exp_rd[i]].burst,
+          bursts[txns[exp_rd[i]].burst].local_ans,
+          bursts[txns[exp_rd[i]].burst].done
+      );
+      foreach (exp_npw[i])
+      $display(
+          "INFO write never sent: txn %0d burst %0d local %0d done %0d",
+          exp_npw[i].txn,
+          txns[exp_npw[i].txn].burst,
+          bursts[txns[exp_npw[i].txn].burst].local_ans,
+          bursts[txns[exp_npw[i].txn].burst].done
+      );
+    end
     if (unexpected_seen != unexpected_sent) begin
       fail($sformatf(
            "%0d unexpected completions counted, %0d sent", unexpected_seen, unexpected_sent));
