@@ -810,7 +810,10 @@ The models are listed below.
        between messages, and inject messages. It can keep every source beat
        whole, and it can hold one message of chosen types until it is whole
        and then deliver it at four slots a beat with its header at a chosen
-       slot, behind the slots that arrived before it
+       slot, behind the slots that arrived before it. The credits of the P
+       and NP messages it injects count as consumed by the sending end, so
+       it keeps the credits that the receiver frees for them out of the
+       credit updates it passes on, and those counts never fall
    * - ``pyl_tb_tl_mgr``
      - Issues AW, W and AR from queues filled by the tests, with W before,
        with or after its AW, and random R and B backpressure. It matches
@@ -1031,6 +1034,31 @@ The tests are listed below. Each is one line of ``dv/tl/tests.txt``.
        drops that transaction. The burst is answered ``SLVERR`` between
        ``CPL_TIMEOUT`` and 2 x ``CPL_TIMEOUT`` + 16 cycles, and later
        non-posted writes of the same and other IDs are answered ``OKAY``
+   * - ``credit_drop_np_rd``, ``credit_drop_np_wr``,
+       ``credit_drop_np_size7``, ``credit_drop_np_abort``
+     - A non-posted 16-beat write of 64-byte beats with a strobe slot in
+       every chunk (72 slots), ``CPL_TIMEOUT`` 3,000 at A. Behind its first
+       ``NP_DATA`` the far end receives a two-slot ``NP_RD``, a 9-slot
+       ``NP_WR`` that starts another write, or a 9-slot ``NP_WR`` of
+       ``SIZE`` 7, or that ``NP_DATA`` is cut by an abort beat. The write is
+       answered ``SLVERR`` by the timer, and 500 cycles later the same write
+       (another ID) reaches the far manager port and is answered ``OKAY``
+       within 2,500 cycles, as is a one-beat read. Once both ends are idle,
+       the far end's credit counts equal the credits the near end consumed
+       plus those of the injected messages, and the near end's available
+       credit is back at the grant
+   * - ``credit_drop_p_wr``, ``credit_drop_p_size7``
+     - The same for a posted 16-beat write ended by an injected ``P_WR`` of
+       9 slots, valid or of ``SIZE`` 7, in eight rounds. The write never
+       lands, and the same write (another ID) then lands within 2,500 cycles
+       in every round
+   * - ``credit_drop_random``
+     - Random traffic both ways with 24 drops at B: malformed ``NP_RD``,
+       ``P_WR`` and ``NP_WR``, data chunks that continue no write, and cuts
+       of write messages by an abort beat. Writes ended by a drop are
+       expected lost (posted) or answered ``SLVERR`` by the timer, every
+       other transaction is answered as the far memory answers, and the
+       credit balance of both directions holds at the end
    * - ``latency_cpl_shapes``
      - The two bounds of section 7.5 that start at ``rx_axis``, one burst at
        a time on an idle pair with source beats kept: reads of 1 to 8 beats

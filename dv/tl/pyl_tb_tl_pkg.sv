@@ -207,6 +207,17 @@ package pyl_tb_tl_pkg;
   int unsigned     stream_after_skip[SIDES];
   logic [127:0]    stream_after_slots[SIDES][$];
 
+  // Credits of the P and NP messages injected per direction since the
+  // receiving end's last init, and the counts passed on in its credit updates
+  int unsigned     stream_inj_credit[SIDES][4];
+  int unsigned     stream_credit_out[SIDES][4];
+
+  // Write of each class in progress at the stream input, and the writes of
+  // the source that an injected request or a cut ended
+  bit              stream_wr_open[SIDES][2];
+  logic [127:0]    stream_wr_hdr[SIDES][2];
+  logic [127:0]    stream_ended[SIDES][$];
+
   // Message counts and times seen by the monitors, per instance
   longint unsigned tx_msgs[SIDES];
   longint unsigned tx_type_msgs[SIDES][16];
@@ -298,6 +309,82 @@ package pyl_tb_tl_pkg;
     gen_sparse_pct  = 30;
     gen_burst_mask  = 3'b111;
     if (!$value$plusargs("unaligned_pct=%d", gen_unaligned_pct)) gen_unaligned_pct = 25;
+  endfunction
+
+  // ===========================================================================
+  // Injected messages and their credits
+  // ===========================================================================
+  function automatic int msg_class(logic [127:0] h);
+    if (h[7:4] inside {MSG_P_WR, MSG_P_DATA}) return 0;
+    if (h[7:4] inside {MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD}) return 1;
+    return -1;
+  endfunction
+
+  // Header of a message that the stream model injects in direction dir
+  function automatic void note_injected(int unsigned dir, logic [127:0] h);
+    int c = msg_class(h);
+    if (c < 0) return;
+    stream_inj_credit[dir][2*c]   = (stream_inj_credit[dir][2*c] + 1) % 4096;
+    stream_inj_credit[dir][2*c+1] = (stream_inj_credit[dir][2*c+1] + h[3:0]) % 4096;
+    if (h[7:4] inside {MSG_P_WR, MSG_NP_WR, MSG_NP_RD} && stream_wr_open[dir][c]) begin
+      stream_ended[dir].push_back(stream_wr_hdr[dir][c]);
+      stream_wr_open[dir][c] = 1'b0;
+    end
+  endfunction
+
+  // Header of a message of the source, passed on whole or cut after its header
+  function automatic void note_passed(int unsigned dir, logic [127:0] h, bit cut);
+    int c     = msg_class(h);
+    bit first = h[7:4] inside {MSG_P_WR, MSG_NP_WR};
+    if (c < 0 || h[7:4] == MSG_NP_RD) return;
+    if (cut) begin
+      if (first) stream_ended[dir].push_back(h);
+      else if (stream_wr_open[dir][c]) stream_ended[dir].push_back(stream_wr_hdr[dir][c]);
+      stream_wr_open[dir][c] = 1'b0;
+    end else if (first) begin
+      stream_wr_open[dir][c] = !h[41];
+      stream_wr_hdr[dir][c]  = h;
+    end else if (h[41]) begin
+      stream_wr_open[dir][c] = 1'b0;
+    end
+  endfunction
+
+  // The bench acts as the sender of what it injects, so it keeps the credits
+  // that the receiver frees for injected messages. The counts passed on never
+  // fall, and they reach the sender's own consumption once every injected
+  // message is freed.
+  function automatic logic [11:0] credit_field(logic [127:0] h, int unsigned k);
+    case (k)
+      0:       return h[27:16];
+      1:       return h[43:32];
+      2:       return h[59:48];
+      default: return h[75:64];
+    endcase
+  endfunction
+
+  function automatic logic [127:0] credit_rewrite(int unsigned dir, logic [127:0] h);
+    int unsigned want;
+    int unsigned step;
+    logic [11:0] out[4];
+    if (h[7:4] == MSG_INIT) begin
+      for (int k = 0; k < 4; k++) begin
+        stream_credit_out[dir][k]   = 0;
+        stream_inj_credit[1-dir][k] = 0;
+      end
+      return h;
+    end
+    if (h[7:4] != MSG_CREDIT) return h;
+    for (int k = 0; k < 4; k++) begin
+      want = (int'(credit_field(h, k)) + 4096 - stream_inj_credit[1-dir][k]) % 4096;
+      step = (want + 4096 - stream_credit_out[dir][k]) % 4096;
+      if (step < 2048) stream_credit_out[dir][k] = want;
+      out[k] = 12'(stream_credit_out[dir][k]);
+    end
+    h[27:16] = out[0];
+    h[43:32] = out[1];
+    h[59:48] = out[2];
+    h[75:64] = out[3];
+    return h;
   endfunction
 
   // ===========================================================================

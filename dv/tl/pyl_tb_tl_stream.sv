@@ -134,6 +134,7 @@ module pyl_tb_tl_stream
           if (!s_tkeep_i[16*s]) break;
           slot = s_tdata_i[128*s+:128];
           sop  = s_tuser_i[s];
+          if (sop) slot = credit_rewrite(DIR, slot);
           if (sop) begin
             in_type    = slot[7:4];
             in_id      = slot[31:16];
@@ -146,6 +147,7 @@ module pyl_tb_tl_stream
               stream_cut_type[DIR] = -1;
               stream_cuts[DIR]++;
             end
+            if (link_up_i) note_passed(DIR, slot, in_cutting);
           end
           eom = (in_left == 1);
           if (in_left != 0) in_left--;
@@ -167,6 +169,7 @@ module pyl_tb_tl_stream
             if (stream_after_skip[DIR] != 0) begin
               stream_after_skip[DIR]--;
             end else begin
+              note_injected(DIR, stream_after_slots[DIR][0]);
               foreach (stream_after_slots[DIR][i])
                 push(stream_after_slots[DIR][i], i == 0, i == stream_after_slots[DIR].size() - 1, 1'b0, 1'b0);
               stream_after_slots[DIR].delete();
@@ -180,6 +183,7 @@ module pyl_tb_tl_stream
         // Injected messages and aborts go between messages
         if (stream_inject[DIR].size() != 0) begin
           automatic int unsigned n = stream_inject[DIR][0][3:0] + 1;
+          note_injected(DIR, stream_inject[DIR][0]);
           for (int unsigned i = 0; i < n && stream_inject[DIR].size() != 0; i++)
             push(stream_inject[DIR].pop_front(), i == 0, i == n - 1, 1'b0, 1'b0);
           line[line.size()-1].brk = 1'b1;

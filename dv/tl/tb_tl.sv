@@ -702,7 +702,8 @@ module tb_tl;
       avail = '{u_b.u_tx.avail.p_hdr, u_b.u_tx.avail.p_data, u_b.u_tx.avail.np_hdr, u_b.u_tx.avail.np_data};
       room  = '{u_a.u_rx.p_free_hdr, u_a.u_rx.p_free_data, u_a.u_rx.np_free_hdr, u_a.u_rx.np_free_data};
     end
-    for (int k = 0; k < 4; k++) if (avail[k] > room[k]) over++;
+    // Room that injected messages hold was never the sender's credit
+    for (int k = 0; k < 4; k++) if (avail[k] > room[k] + stream_inj_credit[side][k]) over++;
     return over;
   endfunction
 
@@ -764,5 +765,6 @@ module tb_tl;
   // Helpers
   // ===========================================================================
   `include "tb_tl_tests.svh"
+  `include "tb_tl_tests_credit_drop.svh"
 
 endmodule

@@ -1731,6 +1731,11 @@
       "latency_shapes_tx", "latency_shapes_rx":
         test_latency_shapes(test_name == "latency_shapes_rx");
       "np_split_malformed":   test_np_split_malformed();
+      "credit_drop_np_rd", "credit_drop_np_wr", "credit_drop_np_size7", "credit_drop_np_abort":
+        test_credit_drop_np(drop_kind(test_name));
+      "credit_drop_p_wr", "credit_drop_p_size7":
+        test_credit_drop_p(drop_kind(test_name));
+      "credit_drop_random":   test_credit_drop_random();
       "latency_cpl_shapes", "latency_cpl_starts":
         test_latency_cpl_shapes(test_name == "latency_cpl_starts");
       "b_order_down_posted", "b_order_down_np", "b_order_down_queued":
