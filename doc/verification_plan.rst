@@ -810,7 +810,11 @@ The models are listed below.
        between messages, and inject messages. It can keep every source beat
        whole, and it can hold one message of chosen types until it is whole
        and then deliver it at four slots a beat with its header at a chosen
-       slot, behind the slots that arrived before it
+       slot, behind the slots that arrived before it. It can also hold a
+       group of whole messages, from the first of a chosen type on, and
+       deliver it in beats of planned slot counts, or pack beats densely by
+       holding each beat up to a few cycles for its drawn size of 1 to 4
+       slots
    * - ``pyl_tb_tl_mgr``
      - Issues AW, W and AR from queues filled by the tests, with W before,
        with or after its AW, and random R and B backpressure. It matches
@@ -1043,6 +1047,33 @@ The tests are listed below. Each is one line of ``dv/tl/tests.txt``.
      - The completion bound of section 7.5 over the same reads and
        non-posted writes, with the completion's header at slots 1 to 3
        behind one-slot messages, so its beat holds 2 to 4 message starts
+   * - ``cpl_share_report``
+     - A one-beat 4-byte non-posted write (``AWID`` 1, ``AWCACHE`` 0) and
+       an INCR read of 16-byte beats (``ARID`` 2) from A, whose completions
+       reach A in the receive beats [``CPL_RD``, 3 data] [``CPL_WR``],
+       [``CPL_RD``, 2 data, ``CPL_WR``], [``CPL_WR``, ``CPL_RD``, 2 data]
+       and [``CPL_RD``, 1 data, ``CPL_WR``]. The completion bound of
+       section 7.5 for each
+   * - ``cpl_share_starts``
+     - The completion bound with the completion's header behind a credit
+       update, behind B's read requests and a credit update (two and three
+       starts ahead), behind a non-posted write of B, and behind a posted
+       write of B with the request relaxed
+   * - ``cpl_share_ends``
+     - The completion bound for completions that end in a receive beat in
+       which one to three later messages start, read and posted write
+       requests among them
+   * - ``cpl_share_channel``
+     - Two to four completions of one channel in one receive beat or in
+       consecutive beats, of one or different IDs, alone or with a
+       completion of the other channel. The first of each channel is held
+       to the bound
+   * - ``cpl_share_random``
+     - Reads and writes of up to 16 beats both ways through streams that
+       pack slots into beats of 1 to 4 at random, with the 200 ns round
+       trip and far R interleaving. No write is posted in the first half,
+       and every request of the second half is relaxed. Every completion
+       is held to the bound, and every shape of a receive beat must occur
    * - ``b_order_down_posted``, ``b_order_down_np``
      - A posted INCR burst of 200 beats of 2 bytes on ID 0, cut by
        ``CTRL.ENABLE`` after its 80th W beat, then a bufferable or
@@ -1119,6 +1150,13 @@ one place. The bench uses the readings below.
      - Counted in clock edges from the edge that samples the first event to
        the edge that samples the second. With four register stages a path
        measures 4
+   * - No wait of section 5.2 for a completion (section 7.5)
+     - The request was relaxed, or no posted write has arrived at the end
+       since the run or the directed case began
+   * - Completion behind a busy channel (section 7.5)
+     - Its first ``RVALID`` or ``BVALID`` may also come one cycle after the
+       latest earlier transfer on its channel, when that is later than the
+       bound. Transfers of completions that arrived after it do not count
    * - Start of a path at ``rx_axis`` (section 7.5)
      - The handshake of the beat holding the last slot. Cycles that the
        parser then takes for further message starts of that beat are

@@ -207,6 +207,15 @@ package pyl_tb_tl_pkg;
   int unsigned     stream_after_skip[SIDES];
   logic [127:0]    stream_after_slots[SIDES][$];
 
+  // One group of whole messages, from the first of the chosen types on, held
+  // until it is whole and then carried in beats of the planned slot counts
+  int unsigned     stream_group_msgs[SIDES];
+  logic [15:0]     stream_group_types[SIDES];
+  int unsigned     stream_group_plan[SIDES][$];
+
+  // Dense packing: each beat waits up to this many cycles for its drawn size
+  int unsigned     stream_pack_wait[SIDES];
+
   // Message counts and times seen by the monitors, per instance
   longint unsigned tx_msgs[SIDES];
   longint unsigned tx_type_msgs[SIDES][16];
@@ -286,6 +295,8 @@ package pyl_tb_tl_pkg;
       stream_between_aborts[s] = 0;
       stream_after_type[s]     = -1;
       stream_after_skip[s]     = 0;
+      stream_group_msgs[s]     = 0;
+      stream_pack_wait[s]      = 0;
     end
     for (int s = 0; s < SIDES; s++) begin
       cut_seen_at[s] = -1;

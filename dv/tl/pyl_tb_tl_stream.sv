@@ -55,6 +55,8 @@ module pyl_tb_tl_stream
   logic [15:0] in_id;
   longint      pushes;
   int unsigned plan[$];
+  int unsigned pack_size;
+  int unsigned pack_left;
 
   initial begin
     in_left    = 0;
@@ -66,6 +68,7 @@ module pyl_tb_tl_stream
     m_tvalid_o = 1'b0;
     s_tready_o = 1'b0;
     pushes     = 0;
+    pack_size  = 0;
   end
 
   function automatic void push(logic [127:0] data, bit sop, bit eom, bit abort, bit forced);
@@ -105,6 +108,51 @@ module pyl_tb_tl_stream
     plan.push_back(first);
     for (int left = lead + length - first; left > 0; left -= 4) plan.push_back(left < 4 ? left : 4);
     stream_align[DIR] = -1;
+  endfunction
+
+  // The chosen group starts at the head of the line
+  function automatic bit at_group_start();
+    return stream_group_msgs[DIR] != 0 && line.size() != 0 && line[0].sop && !line[0].abort &&
+           stream_group_types[DIR][line[0].data[7:4]];
+  endfunction
+
+  // Beats of the group once all its messages are in the line
+  function automatic void make_group_plan();
+    int unsigned msgs    = 0;
+    int unsigned slots   = 0;
+    int unsigned planned = 0;
+    if (!at_group_start()) return;
+    foreach (line[i]) begin
+      if (line[i].abort || line[i].due > now()) return;
+      slots++;
+      if (line[i].eom) msgs++;
+      if (msgs == stream_group_msgs[DIR]) break;
+    end
+    if (msgs < stream_group_msgs[DIR]) return;
+    foreach (stream_group_plan[DIR][i]) planned += stream_group_plan[DIR][i];
+    if (planned != slots)
+      tl_error($sformatf("stream %0d: group of %0d messages holds %0d slots, its plan %0d", DIR, msgs, slots, planned));
+    else
+      foreach (stream_group_plan[DIR][i]) plan.push_back(stream_group_plan[DIR][i]);
+    stream_group_msgs[DIR] = 0;
+  endfunction
+
+  // Hold the next beat until it has its drawn size or its wait runs out
+  function automatic bit pack_waiting();
+    int unsigned ready = 0;
+    if (stream_pack_wait[DIR] == 0 || plan.size() != 0) return 1'b0;
+    foreach (line[i]) begin
+      if (line[i].abort || line[i].due > now() || ready == 4) break;
+      ready++;
+    end
+    if (ready == 0) return 1'b0;
+    if (pack_size == 0) begin
+      pack_size = $urandom_range(4, 1);
+      pack_left = $urandom_range(stream_pack_wait[DIR]);
+    end
+    if (ready >= pack_size || pack_left == 0) return 1'b0;
+    pack_left--;
+    return 1'b1;
   endfunction
 
   // ===========================================================================
@@ -229,6 +277,7 @@ module pyl_tb_tl_stream
         while (out_skip && line.size() != 0 && line[0].due <= now() && !line[0].sop) void'(line.pop_front());
         if (out_skip && line.size() != 0 && line[0].sop) out_skip = 1'b0;
         if (plan.size() == 0 && stream_align[DIR] >= 0) make_plan();
+        if (plan.size() == 0 && stream_group_msgs[DIR] != 0) make_group_plan();
 
         if (abort_due) begin
           abort_due  = 1'b0;
@@ -251,17 +300,20 @@ module pyl_tb_tl_stream
           end
           out_open = 1'b0;
           void'(line.pop_front());
-        end else if (stream_align[DIR] >= 0) begin
+        end else if (stream_align[DIR] >= 0 || at_group_start() || pack_waiting()) begin
           m_tvalid_o <= 1'b0;
         end else if (!out_skip && line.size() != 0 && line[0].due <= now() &&
                      (plan.size() != 0 || $urandom_range(99) < stream_out_valid_pct[DIR])) begin
-          planned = plan.size() != 0;
-          limit   = planned ? plan.pop_front() : stream_repack[DIR] ? $urandom_range(4, 1) : 4;
-          count   = 0;
-          data    = '0;
-          marks   = '0;
-          last    = 1'b0;
-          while (count < limit && line.size() != 0 && line[0].due <= now() && !line[0].abort) begin
+          planned   = plan.size() != 0;
+          limit     = planned ? plan.pop_front() : pack_size != 0 ? pack_size :
+                      stream_repack[DIR] ? $urandom_range(4, 1) : 4;
+          pack_size = 0;
+          count     = 0;
+          data      = '0;
+          marks     = '0;
+          last      = 1'b0;
+          while (count < limit && line.size() != 0 && line[0].due <= now() && !line[0].abort &&
+                 !(count != 0 && !planned && at_group_start())) begin
             data[128*count+:128] = line[0].data;
             marks[count]         = line[0].sop;
             last                 = line[0].eom;

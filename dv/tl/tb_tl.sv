@@ -764,5 +764,6 @@ module tb_tl;
   // Helpers
   // ===========================================================================
   `include "tb_tl_tests.svh"
+  `include "tb_tl_tests_cpl_share.svh"
 
 endmodule

@@ -1733,6 +1733,9 @@
       "np_split_malformed":   test_np_split_malformed();
       "latency_cpl_shapes", "latency_cpl_starts":
         test_latency_cpl_shapes(test_name == "latency_cpl_starts");
+      "cpl_share_report", "cpl_share_starts", "cpl_share_ends", "cpl_share_channel":
+        test_cpl_share(test_name);
+      "cpl_share_random":     test_cpl_share_random(1500);
       "b_order_down_posted", "b_order_down_np", "b_order_down_queued":
         test_b_order_down(test_name == "b_order_down_posted" ? LATE_POSTED :
                           test_name == "b_order_down_np" ? LATE_NP : LATE_QUEUED);
