@@ -766,5 +766,6 @@ module tb_tl;
   // ===========================================================================
   `include "tb_tl_tests.svh"
   `include "tb_tl_tests_credit_drop.svh"
+  `include "tb_tl_tests_cpl_share.svh"
 
 endmodule
