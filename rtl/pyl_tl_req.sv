@@ -127,9 +127,6 @@ module pyl_tl_req
 
   tag_t                           rs_tag;
   tag_info_t                      rs_info;
-  logic       [              4:0] rs_received;
-  logic                           rs_answered;
-  logic       [      STAMP_W-1:0] rs_stamp;
   logic       [             31:0] rs_resp;
   cbuf_addr_t                     rs_base;
   res_t                           rs_res;
@@ -149,11 +146,11 @@ module pyl_tl_req
 
   logic                           rd_arr_valid;
   logic                           rd_arr_ready;
-  arrive_t                        rd_arr;
+  rd_arrive_t                     rd_arr;
   cbuf_addr_t                     rd_arr_base;
   logic                           rd_arr_empty;
   logic                           rd_new_valid;
-  arrive_t                        rd_new;
+  rd_arrive_t                     rd_new;
   logic                           rd_new_take;
   logic                           wr_arr_valid;
   logic                           wr_arr_ready;
@@ -334,9 +331,6 @@ module pyl_tl_req
       .wr_late_tag_i   (wr_late_tag),
       .rs_tag_i        (rs_tag),
       .rs_info_o       (rs_info),
-      .rs_received_o   (rs_received),
-      .rs_answered_o   (rs_answered),
-      .rs_stamp_o      (rs_stamp),
       .rs_resp_o       (rs_resp),
       .rs_base_o       (rs_base),
       .rs_res_o        (rs_res),
@@ -462,18 +456,10 @@ module pyl_tl_req
       .new_valid_i   (rd_new_valid),
       .new_i         (rd_new),
       .new_take_o    (rd_new_take),
-      .up_valid_i    (rd_up_valid),
-      .up_tag_i      (rd_up_tag),
-      .up_beat_i     (rd_up_beat),
-      .up_nbeats_i   (rd_up_nbeats),
-      .up_stamp_i    (rd_up_stamp),
       .up_lead_resp_i(rd_up_resp[1:0]),
       .lead_i        (lead),
       .rs_tag_o      (rs_tag),
       .rs_info_i     (rs_info),
-      .rs_received_i (rs_received),
-      .rs_answered_i (rs_answered),
-      .rs_stamp_i    (rs_stamp),
       .rs_resp_i     (rs_resp),
       .rs_base_i     (rs_base),
       .arr_base_i    (rd_arr_base),

@@ -5,24 +5,28 @@
 module pyl_tl_req_arrive
   import pyl_tl_pkg::*;
   import pyl_tl_req_pkg::*;
-(
+#(
+    parameter  int unsigned DEPTH = ARRIVE_DEPTH,
+    parameter  int unsigned WIDTH = $bits(arrive_t),
+    localparam int unsigned CNT_W = $clog2(DEPTH) + 1
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic    push_i,
-    input arrive_t push_data_i,
+    input logic             push_i,
+    input logic [WIDTH-1:0] push_data_i,
 
-    output logic    valid_o,
-    input  logic    ready_i,
-    output arrive_t data_o,
+    output logic             valid_o,
+    input  logic             ready_i,
+    output logic [WIDTH-1:0] data_o,
 
-    output logic                 empty_o,
-    output logic [ARR_CNT_W-1:0] count_o
+    output logic             empty_o,
+    output logic [CNT_W-1:0] count_o
 );
 
   `include "pyl_assert.svh"
 
-  localparam int unsigned RAM_ADDR_W = $clog2(ARRIVE_DEPTH);
+  localparam int unsigned RAM_ADDR_W = $clog2(DEPTH);
   localparam int unsigned HEAD_DEPTH = 3;
   localparam int unsigned HEAD_PTR_W = 2;
 
@@ -31,7 +35,7 @@ module pyl_tl_req_arrive
   // ===========================================================================
   // Pushes are registered once, so the macro's write pins see a register.
   logic    in_valid_q;
-  arrive_t in_q;
+  logic [WIDTH-1:0] in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -50,12 +54,12 @@ module pyl_tl_req_arrive
   // ===========================================================================
   // Head entries in flops
   // ===========================================================================
-  arrive_t head_q[HEAD_DEPTH];
+  logic [WIDTH-1:0] head_q[HEAD_DEPTH];
   logic [HEAD_PTR_W-1:0] head_rd_d, head_rd_q;
   logic [HEAD_PTR_W-1:0] head_wr_d, head_wr_q;
   logic [HEAD_PTR_W-1:0] head_count_d, head_count_q;
   logic    head_push;
-  arrive_t head_push_data;
+  logic [WIDTH-1:0] head_push_data;
   logic    pop;
 
   // ===========================================================================
@@ -63,7 +67,7 @@ module pyl_tl_req_arrive
   // ===========================================================================
   logic [RAM_ADDR_W-1:0] ram_wr_d, ram_wr_q;
   logic [RAM_ADDR_W-1:0] ram_rd_d, ram_rd_q;
-  logic [ARR_CNT_W-1:0] ram_count_d, ram_count_q;
+  logic [CNT_W-1:0] ram_count_d, ram_count_q;
   logic read_d, read_q;
   logic                    bypass;
   logic                    ram_we;
@@ -79,7 +83,7 @@ module pyl_tl_req_arrive
   assign ram_re = ram_count_q != '0 && ({1'b0, head_count_q} + {2'b00, read_q}) < 3'(HEAD_DEPTH);
 
   pyl_ram_1r1w #(
-      .DEPTH(ARRIVE_DEPTH),
+      .DEPTH(DEPTH),
       .WIDTH(ARRIVE_RAM_W)
   ) u_ram (
       .clk_i  (clk_i),
@@ -92,7 +96,7 @@ module pyl_tl_req_arrive
   );
 
   assign head_push      = bypass || read_q;
-  assign head_push_data = read_q ? arrive_t'(ram_rdata[$bits(arrive_t)-1:0]) : in_q;
+  assign head_push_data = read_q ? ram_rdata[WIDTH-1:0] : in_q;
   assign pop            = valid_o && ready_i;
 
   always_comb begin
@@ -110,7 +114,7 @@ module pyl_tl_req_arrive
     if (ram_re) begin
       ram_rd_d = ram_rd_q + RAM_ADDR_W'(1);
     end
-    ram_count_d = ram_count_q + ARR_CNT_W'(ram_we) - ARR_CNT_W'(ram_re);
+    ram_count_d = ram_count_q + CNT_W'(ram_we) - CNT_W'(ram_re);
 
     if (head_push) begin
       head_wr_d = (head_wr_q == HEAD_PTR_W'(HEAD_DEPTH - 1)) ? '0 : head_wr_q + HEAD_PTR_W'(1);
@@ -154,9 +158,9 @@ module pyl_tl_req_arrive
   // ===========================================================================
   // Occupancy
   // ===========================================================================
-  logic [ARR_CNT_W-1:0] total_d, total_q;
+  logic [CNT_W-1:0] total_d, total_q;
 
-  assign total_d = total_q + ARR_CNT_W'(push_i) - ARR_CNT_W'(pop);
+  assign total_d = total_q + CNT_W'(push_i) - CNT_W'(pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,14 +174,14 @@ module pyl_tl_req_arrive
   assign count_o = total_q;
 
   logic unused_rdata;
-  assign unused_rdata = ^ram_rdata[ARRIVE_RAM_W-1:$bits(arrive_t)];
+  assign unused_rdata = ^ram_rdata[ARRIVE_RAM_W-1:WIDTH];
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `PYL_ASSERT(a_ram_room, ram_we |-> ram_count_q < ARR_CNT_W'(ARRIVE_DEPTH))
+  `PYL_ASSERT(a_ram_room, ram_we |-> ram_count_q < CNT_W'(DEPTH))
   `PYL_ASSERT(a_head_room, head_push |-> head_count_q < HEAD_PTR_W'(HEAD_DEPTH))
-  `PYL_ASSERT(a_total_bound, total_q <= ARR_CNT_W'(ARRIVE_DEPTH))
+  `PYL_ASSERT(a_total_bound, total_q <= CNT_W'(DEPTH))
   `PYL_ASSERT(a_empty_consistent,
               empty_o |-> !in_valid_q && ram_count_q == '0 && !read_q && head_count_q == '0)
   `PYL_ASSERT_HANDSHAKE(a_out, valid_o, ready_i, data_o)

@@ -15,6 +15,11 @@ package pyl_tl_req_pkg;
   // bits the queue is exactly 4,096 bits and the RAM wrapper would keep it in
   // flops, which take about ten times the area of the one macro.
   localparam int unsigned ARRIVE_RAM_W = 64;
+  // Reads enter their queue once per chunk, and a chunk can be a single beat
+  // of one slot, so the read queue holds an entry for every slot of the
+  // completion buffer besides the local answers.
+  localparam int unsigned RD_ARRIVE_DEPTH = 1024;
+  localparam int unsigned RD_ARR_CNT_W = $clog2(RD_ARRIVE_DEPTH) + 1;
   localparam int unsigned RES_ENTRIES = TAGS;
   localparam int unsigned RES_W = $clog2(RES_ENTRIES);
   localparam int unsigned CBUF_BANKS = 4;
@@ -70,6 +75,17 @@ package pyl_tl_req_pkg;
     tag_t   tag;
     local_t local_answer;
   } arrive_t;
+
+  // Entry of the read arrival order queue, one beat range of a tag
+  typedef struct packed {
+    logic               is_local;
+    tag_t               tag;
+    logic [3:0]         beat;
+    logic [4:0]         beat_end;
+    logic [STAMP_W-1:0] stamp;
+    logic               fill;
+    local_t             local_answer;
+  } rd_arrive_t;
 
   // Place of an NP write message in its transaction and burst
   typedef struct packed {
@@ -138,6 +154,11 @@ package pyl_tl_req_pkg;
   // Address aligned down to the beat size
   function automatic logic [5:0] align_lane(input logic [5:0] lane, input logic [2:0] size);
     return lane & ~6'((7'd1 << size) - 7'd1);
+  endfunction
+
+  // Completion buffer slots before beat n of a transaction
+  function automatic cbuf_addr_t beat_offset(input logic [4:0] beat, input logic [2:0] size);
+    return cbuf_addr_t'(beat) << ((size > 3'd4) ? (size - 3'd4) : 3'd0);
   endfunction
 
   // Stamp satisfied by the count of posted writes done

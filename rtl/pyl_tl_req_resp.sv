@@ -10,37 +10,29 @@ module pyl_tl_req_resp
     input logic rst_ni,
 
     // Arrival order of reads, and the entry being added to it
-    input  logic    arr_valid_i,
-    output logic    arr_ready_o,
-    input  arrive_t arr_i,
-    input  logic    arr_empty_i,
-    input  logic    new_valid_i,
-    input  arrive_t new_i,
-    output logic    new_take_o,
+    input  logic       arr_valid_i,
+    output logic       arr_ready_o,
+    input  rd_arrive_t arr_i,
+    input  logic       arr_empty_i,
+    input  logic       new_valid_i,
+    input  rd_arrive_t new_i,
+    output logic       new_take_o,
 
-    // Completion chunk being taken
-    input logic               up_valid_i,
-    input tag_t               up_tag_i,
-    input logic [        3:0] up_beat_i,
-    input logic [        4:0] up_nbeats_i,
-    input logic [STAMP_W-1:0] up_stamp_i,
-    input logic [        1:0] up_lead_resp_i,
-    input logic [ DATA_W-1:0] lead_i,
+    // First beat of the completion chunk being taken
+    input logic [       1:0] up_lead_resp_i,
+    input logic [DATA_W-1:0] lead_i,
 
     // Tag queries and releases
-    output tag_t                     rs_tag_o,
-    input  tag_info_t                rs_info_i,
-    input  logic       [        4:0] rs_received_i,
-    input  logic                     rs_answered_i,
-    input  logic       [STAMP_W-1:0] rs_stamp_i,
-    input  logic       [       31:0] rs_resp_i,
-    input  cbuf_addr_t               rs_base_i,
-    input  cbuf_addr_t               arr_base_i,
-    input  res_t                     rs_res_i,
-    output logic                     rs_done_o,
-    output tag_t                     rs_done_tag_o,
-    output logic                     res_done_o,
-    output res_t                     res_done_idx_o,
+    output tag_t              rs_tag_o,
+    input  tag_info_t         rs_info_i,
+    input  logic       [31:0] rs_resp_i,
+    input  cbuf_addr_t        rs_base_i,
+    input  cbuf_addr_t        arr_base_i,
+    input  res_t              rs_res_i,
+    output logic              rs_done_o,
+    output tag_t              rs_done_tag_o,
+    output logic              res_done_o,
+    output res_t              res_done_idx_o,
 
     // Completion buffer reads
     output logic  [CBUF_BANKS-1:0] rd_en_o,
@@ -75,41 +67,36 @@ module pyl_tl_req_resp
   // ===========================================================================
   // Current entry
   // ===========================================================================
+  // An entry is one chunk, the beats a woken read held, the beats a timed-out
+  // read never received, or a local answer. The read gives way after its
+  // entry, so a completion of another read that arrives while it waits for
+  // its next chunk goes first.
   logic cur_valid_d, cur_valid_q;
-  arrive_t cur_d, cur_q;
+  rd_arrive_t cur_d, cur_q;
   logic [7:0] beat_d, beat_q;
 
-  // A completion that arrives while nothing waits skips the arrival queue and
-  // is served in its arrival cycle, with its first beat taken from the intake
-  // instead of the completion buffer. A later chunk of the read in service is
-  // served the same way when the read waits for exactly its first beat.
-  logic                  fast;
-  logic                  next_chunk;
-  logic                  lead;
-  logic                  serve_valid;
-  arrive_t               serve;
-  logic    [        7:0] serve_beat;
-  logic    [        4:0] received;
-  logic    [STAMP_W-1:0] stamp;
+  // A chunk that arrives while nothing waits skips the arrival queue and is
+  // served in its arrival cycle, with its first beat taken from the intake
+  // instead of the completion buffer.
+  logic             fast;
+  logic             serve_valid;
+  rd_arrive_t       serve;
+  logic       [7:0] serve_beat;
 
-  assign fast = new_valid_i && arr_empty_i && !cur_valid_q;
-  assign next_chunk  = cur_valid_q && !cur_q.is_local && !cur_q.is_write && up_valid_i
-                    && up_tag_i == cur_q.tag && up_beat_i == beat_q[3:0];
-  assign lead = fast || next_chunk;
+  assign fast        = new_valid_i && arr_empty_i && !cur_valid_q;
   assign serve_valid = cur_valid_q || fast;
-  assign serve = cur_valid_q ? cur_q : new_i;
-  assign serve_beat = cur_valid_q ? beat_q : '0;
-  assign received = lead ? 5'(up_beat_i) + up_nbeats_i : rs_received_i;
-  assign stamp = lead ? up_stamp_i : rs_stamp_i;
+  assign serve       = cur_valid_q ? cur_q : new_i;
+  assign serve_beat  = cur_valid_q ? beat_q : 8'(serve.beat);
 
   logic [3:0] txn_beat;
-  logic       avail;
   logic       wait_ok;
   logic       data_beat;
   logic       fill_beat;
+  logic       entry_last;
   logic       last_beat;
   logic       issue;
   logic       finish;
+  logic       txn_finish;
   logic [1:0] beat_resp;
   logic       pipe_ok;
   logic       fast_ok;
@@ -118,30 +105,32 @@ module pyl_tl_req_resp
   assign txn_beat = serve_beat[3:0];
 
   always_comb begin
-    avail     = 1'b0;
-    wait_ok   = 1'b1;
-    data_beat = 1'b0;
-    fill_beat = 1'b0;
-    last_beat = 1'b0;
-    beat_resp = RESP_SLVERR;
+    wait_ok    = 1'b1;
+    data_beat  = 1'b0;
+    fill_beat  = 1'b0;
+    entry_last = 1'b0;
+    last_beat  = 1'b0;
+    beat_resp  = RESP_SLVERR;
     if (serve.is_local) begin
-      fill_beat = 1'b1;
-      last_beat = serve_beat == serve.local_answer.beats_m1;
+      fill_beat  = 1'b1;
+      entry_last = serve_beat == serve.local_answer.beats_m1;
+      last_beat  = entry_last;
     end else begin
-      avail     = 5'(txn_beat) < received;
-      wait_ok   = rs_info_i.relaxed || stamp_ok(p_done_i, stamp);
-      data_beat = avail && wait_ok;
-      fill_beat = !avail && rs_answered_i;
-      last_beat = txn_beat == rs_info_i.axlen;
+      wait_ok    = rs_info_i.relaxed || stamp_ok(p_done_i, serve.stamp);
+      data_beat  = !serve.fill && wait_ok;
+      fill_beat  = serve.fill;
+      entry_last = 5'(txn_beat) + 5'd1 == serve.beat_end;
+      last_beat  = txn_beat == rs_info_i.axlen;
       if (data_beat) begin
-        beat_resp = lead ? up_lead_resp_i : rs_resp_i[{txn_beat, 1'b0}+:2];
+        beat_resp = fast ? up_lead_resp_i : rs_resp_i[{txn_beat, 1'b0}+:2];
       end
     end
   end
 
   // Beats feed the R pipeline or, served fast, R itself
-  assign issue = serve_valid && (data_beat || fill_beat) && (lead ? fast_ok : pipe_ok);
-  assign finish = issue && last_beat;
+  assign issue = serve_valid && (data_beat || fill_beat) && (fast ? fast_ok : pipe_ok);
+  assign finish = issue && entry_last;
+  assign txn_finish = finish && last_beat && !serve.is_local;
 
   assign arr_ready_o = !cur_valid_q || finish;
   assign new_take_o = fast;
@@ -159,11 +148,11 @@ module pyl_tl_req_resp
     if (arr_valid_i && arr_ready_o) begin
       cur_valid_d = 1'b1;
       cur_d       = arr_i;
-      beat_d      = '0;
+      beat_d      = arr_i.is_local ? 8'd0 : 8'(arr_i.beat);
     end else if (fast) begin
-      cur_valid_d = !(fast && finish);
+      cur_valid_d = !finish;
       cur_d       = new_i;
-      beat_d      = (fast && issue) ? 8'd1 : 8'd0;
+      beat_d      = 8'(new_i.beat) + 8'(issue);
     end
   end
 
@@ -179,9 +168,9 @@ module pyl_tl_req_resp
     end
   end
 
-  assign rs_done_o      = finish && !serve.is_local;
+  assign rs_done_o      = txn_finish;
   assign rs_done_tag_o  = serve.tag;
-  assign res_done_o     = finish && !serve.is_local;
+  assign res_done_o     = txn_finish;
   assign res_done_idx_o = rs_res_i;
 
   // ===========================================================================
@@ -194,15 +183,17 @@ module pyl_tl_req_resp
   logic       [CBUF_ROW_W-1:0] row_d       [CBUF_BANKS];
   logic       [CBUF_ROW_W-1:0] row_q       [CBUF_BANKS];
   cbuf_addr_t                  serve_slots;
+  cbuf_addr_t                  fast_addr;
 
   assign serve_slots = cbuf_addr_t'(beat_slots(rs_info_i.size));
+  assign fast_addr   = rs_base_i + beat_offset(5'(new_i.beat), rs_info_i.size);
 
   always_comb begin
     slot_addr_d = slot_addr_q;
     if (arr_valid_i && arr_ready_o) begin
       slot_addr_d = arr_base_i;
     end else if (fast) begin
-      slot_addr_d = issue ? rs_base_i + serve_slots : rs_base_i;
+      slot_addr_d = issue ? fast_addr + serve_slots : fast_addr;
     end else if (issue) begin
       slot_addr_d = slot_addr_q + serve_slots;
     end
@@ -225,7 +216,7 @@ module pyl_tl_req_resp
 
   always_comb begin
     for (int b = 0; b < CBUF_BANKS; b++) begin
-      rd_en_o[b]  = issue && data_beat && !lead;
+      rd_en_o[b]  = issue && data_beat && !fast;
       rd_row_o[b] = row_q[b];
     end
   end
@@ -246,7 +237,7 @@ module pyl_tl_req_resp
   assign pipe_move = pipe_valid_q && out_free;
   assign pipe_ok   = !pipe_valid_q || pipe_move;
   assign fast_ok   = !pipe_valid_q && out_free;
-  assign fast_move = lead && issue;
+  assign fast_move = fast && issue;
 
   always_comb begin
     pipe_d          = '0;
@@ -267,7 +258,7 @@ module pyl_tl_req_resp
   // Beat placement. The bank rotation and the lane shift are one byte
   // rotation, and the bytes outside the beat's container are cleared after
   // it. The lead beat arrives already placed, and is picked last because
-  // the lead decision settles late.
+  // the fast decision settles late.
   logic [DATA_W-1:0] buffer_data;
   logic [DATA_W-1:0] placed_buffer;
   logic [       5:0] buffer_amount;
@@ -296,7 +287,7 @@ module pyl_tl_req_resp
       r_valid_q    <= 1'b0;
     end else begin
       if (pipe_ok) begin
-        pipe_valid_q <= issue && !lead;
+        pipe_valid_q <= issue && !fast;
       end
       if (out_free) begin
         r_valid_q <= pipe_valid_q || fast_move;
@@ -305,7 +296,7 @@ module pyl_tl_req_resp
   end
 
   always_ff @(posedge clk_i) begin
-    if (pipe_ok && issue && !lead) begin
+    if (pipe_ok && issue && !fast) begin
       pipe_q <= pipe_d;
     end
     if (pipe_move || fast_move) begin
@@ -345,19 +336,23 @@ module pyl_tl_req_resp
   // Assertions
   // ===========================================================================
   `PYL_ASSERT_HANDSHAKE(a_r, r_valid_o, r_ready_i, r_o)
-  `PYL_ASSERT(a_reads_only, serve_valid |-> !serve.is_write)
   `PYL_ASSERT(a_read_tag, (serve_valid && !serve.is_local) |-> !rs_info_i.is_write)
-  `PYL_ASSERT(a_fast_first_beat, fast |-> !rs_answered_i)
+  `PYL_ASSERT(a_fast_chunk, fast |-> !new_i.is_local && !new_i.fill)
   `PYL_ASSERT(a_fast_alone, fast_move |-> !pipe_valid_q)
-  `PYL_ASSERT(a_lead_one, !(fast && next_chunk))
-  `PYL_ASSERT(a_next_chunk_waits, next_chunk |-> rs_received_i == 5'(beat_q[3:0]))
-  `PYL_ASSERT(
-      a_local_read_bound,
-      (cur_valid_q && cur_q.is_local && !cur_q.is_write) |-> beat_q <= cur_q.local_answer.beats_m1)
+`ifndef SYNTHESIS
+  logic entry_in_range;
+  assign entry_in_range = 5'(txn_beat) < serve.beat_end
+                        && serve.beat_end <= 5'(rs_info_i.axlen) + 5'd1;
+  `PYL_ASSERT(a_entry_range, (serve_valid && !serve.is_local) |-> entry_in_range)
+`endif
+  `PYL_ASSERT(a_last_ends_entry, (issue && !serve.is_local && last_beat) |-> entry_last)
+  `PYL_ASSERT(a_local_read_bound,
+              (cur_valid_q && cur_q.is_local) |-> beat_q <= cur_q.local_answer.beats_m1)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {r_valid_o, arr_ready_o, busy_o})
-  `PYL_COVER(c_stamp_wait, cur_valid_q && !cur_q.is_local && avail && !wait_ok)
+  `PYL_COVER(c_stamp_wait, cur_valid_q && !cur_q.is_local && !wait_ok)
   `PYL_COVER(c_fill, issue && fill_beat && !serve.is_local)
   `PYL_COVER(c_fast_r, fast_move)
-  `PYL_COVER(c_next_chunk_r, fast_move && next_chunk)
+  `PYL_COVER(c_fast_later_chunk, fast_move && new_i.beat != '0)
+  `PYL_COVER(c_give_way, finish && !serve.is_local && !last_beat)
 
 endmodule

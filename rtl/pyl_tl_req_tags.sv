@@ -59,18 +59,15 @@ module pyl_tl_req_tags
     input  tag_t                    wr_late_tag_i,
 
     // Queries and releases, from the R return
-    input  tag_t                     rs_tag_i,
-    output tag_info_t                rs_info_o,
-    output logic       [        4:0] rs_received_o,
-    output logic                     rs_answered_o,
-    output logic       [STAMP_W-1:0] rs_stamp_o,
-    output logic       [       31:0] rs_resp_o,
-    output cbuf_addr_t               rs_base_o,
-    output res_t                     rs_res_o,
-    input  logic                     rs_done_i,
-    input  tag_t                     rs_done_tag_i,
-    input  logic                     res_done_i,
-    input  res_t                     res_done_idx_i,
+    input  tag_t              rs_tag_i,
+    output tag_info_t         rs_info_o,
+    output logic       [31:0] rs_resp_o,
+    output cbuf_addr_t        rs_base_o,
+    output res_t              rs_res_o,
+    input  logic              rs_done_i,
+    input  tag_t              rs_done_tag_i,
+    input  logic              res_done_i,
+    input  res_t              res_done_idx_i,
 
     // Queries and releases, from the B return
     input  tag_t                    bs_tag_i,
@@ -85,11 +82,11 @@ module pyl_tl_req_tags
     // Arrival order of reads, and the entry being added to it
     output logic       rd_arr_valid_o,
     input  logic       rd_arr_ready_i,
-    output arrive_t    rd_arr_o,
+    output rd_arrive_t rd_arr_o,
     output cbuf_addr_t rd_arr_base_o,
     output logic       rd_arr_empty_o,
     output logic       rd_new_valid_o,
-    output arrive_t    rd_new_o,
+    output rd_arrive_t rd_new_o,
     input  logic       rd_new_take_i,
 
     // Arrival order of writes, and the entry being added to it
@@ -302,12 +299,15 @@ module pyl_tl_req_tags
   // Order within each ID
   // ===========================================================================
   // Completions of one ID and direction can arrive out of issue order, for
-  // example when one of them was lost and is retired later. A tag whose first
-  // chunk comes while the tag issued before it in its ID and direction is not
-  // yet in its arrival queue is parked, and it enters the queue right after
-  // that tag. The previous tag is found a cycle after the allocation, long
-  // before any completion can arrive. Retirement waits while a parked tag of
-  // its direction enters, so a list head never waits for a tag behind it.
+  // example when one of them was lost and is retired later. A tag whose
+  // completion comes while the tag issued before it in its ID and direction
+  // has not put its last entry in the arrival queue is parked. Its chunks
+  // are held, and they enter the queue as one entry right after that last
+  // entry. A read enters once per chunk, and its last entry is that of its
+  // last chunk or of its timeout. The previous tag is found a cycle after
+  // the allocation, long before any completion can arrive. Retirement waits
+  // while a parked tag of its direction enters, so a list head never waits
+  // for a tag behind it.
   logic                link_valid_q;
   tag_t                link_tag_q;
   logic                link_write_q;
@@ -317,14 +317,15 @@ module pyl_tl_req_tags
   logic [TAGS-1:0] wait_d, wait_q;
   logic [TAGS-1:0] parked_d, parked_q;
   logic [TAGS-1:0] follower_valid_d, follower_valid_q;
-  tag_t            follower_d[TAGS];
-  tag_t            follower_q[TAGS];
-  logic [TAGS-1:0] dir_vec   [DIRS];
-  logic [TAGS-1:0] wake_vec  [DIRS];
+  tag_t            follower_d [TAGS];
+  tag_t            follower_q [TAGS];
+  logic [TAGS-1:0] dir_vec    [DIRS];
+  logic [TAGS-1:0] wake_vec   [DIRS];
   logic [DIRS-1:0] wake_any;
-  tag_t            wake_tag  [DIRS];
+  tag_t            wake_tag   [DIRS];
   logic [DIRS-1:0] tag_push;
-  tag_t            push_tag  [DIRS];
+  logic [DIRS-1:0] final_push;
+  tag_t            push_tag   [DIRS];
 
   assign dir_vec[DIR_RD] = ~write_vec;
   assign dir_vec[DIR_WR] = write_vec;
@@ -351,8 +352,8 @@ module pyl_tl_req_tags
     for (int t = 0; t < TAGS; t++) begin
       link_match[t] = link_valid_q && newest_q[t] && info_q[t].is_write == link_write_q
                     && info_q[t].id == link_id_q
-                    && !(tag_push[DIR_RD] && push_tag[DIR_RD] == tag_t'(t))
-                    && !(tag_push[DIR_WR] && push_tag[DIR_WR] == tag_t'(t));
+                    && !(final_push[DIR_RD] && push_tag[DIR_RD] == tag_t'(t))
+                    && !(final_push[DIR_WR] && push_tag[DIR_WR] == tag_t'(t));
     end
   end
 
@@ -452,31 +453,44 @@ module pyl_tl_req_tags
   // ===========================================================================
   // Arrival order
   // ===========================================================================
-  logic    [     DIRS-1:0] arr_push;
-  arrive_t                 arr_entry   [DIRS];
-  logic    [ARR_CNT_W-1:0] arr_count   [DIRS];
-  logic    [     DIRS-1:0] first_chunk;
-  logic    [     DIRS-1:0] first_push;
-  logic    [     DIRS-1:0] first_park;
-  logic    [     DIRS-1:0] wake_push;
-  logic    [     DIRS-1:0] retire_push;
-  logic    [     DIRS-1:0] local_ok;
-  logic    [     DIRS-1:0] new_take;
+  logic       [        DIRS-1:0] arr_push;
+  arrive_t                       arr_entry    [DIRS];
+  rd_arrive_t                    rd_entry;
+  logic       [RD_ARR_CNT_W-1:0] rd_arr_count;
+  logic       [   ARR_CNT_W-1:0] wr_arr_count;
+  logic       [        DIRS-1:0] arr_room;
+  logic       [        DIRS-1:0] held;
+  logic       [        DIRS-1:0] chunk_push;
+  logic       [        DIRS-1:0] chunk_park;
+  logic       [        DIRS-1:0] wake_push;
+  logic       [        DIRS-1:0] retire_push;
+  logic       [        DIRS-1:0] local_ok;
+  logic       [        DIRS-1:0] new_take;
 
   assign new_take[DIR_RD] = rd_new_take_i;
   assign new_take[DIR_WR] = wr_new_take_i;
 
+  assign arr_room[DIR_RD] = rd_arr_count < RD_ARR_CNT_W'(TAGS);
+  assign arr_room[DIR_WR] = wr_arr_count < ARR_CNT_W'(TAGS);
+
   // A local answer waits until every tag of its direction has entered the
-  // queue, so it follows the answers of earlier transactions of its ID.
+  // queue, so it follows the answers of earlier transactions of its ID. A
+  // held read waits to enter while any read completion is taken, so that its
+  // entry covers every beat received.
   always_comb begin
     for (int d = 0; d < DIRS; d++) begin
-      first_chunk[d] = update[d] && !queued_q[update_tag[d]];
-      first_push[d] = first_chunk[d] && !wait_q[update_tag[d]];
-      first_park[d] = first_chunk[d] && wait_q[update_tag[d]];
-      wake_push[d] = wake_any[d] && !first_push[d];
-      retire_push[d] = retire[d] && !queued_q[head_q[d]];
-      local_ok[d]    = list_count_q[d] == '0 && (parked_q & dir_vec[d]) == '0 && np_idle_i
-                     && !update[d] && !retire[d] && arr_count[d] < ARR_CNT_W'(TAGS);
+      held[d]       = wait_q[update_tag[d]] || parked_q[update_tag[d]];
+      chunk_push[d] = update[d] && !held[d];
+      chunk_park[d] = update[d] && held[d];
+      if (d == DIR_RD) begin
+        wake_push[d]   = wake_any[d] && !update[d];
+        retire_push[d] = retire[d];
+      end else begin
+        wake_push[d]   = wake_any[d] && !chunk_push[d];
+        retire_push[d] = retire[d] && !queued_q[head_q[d]];
+      end
+      local_ok[d] = list_count_q[d] == '0 && (parked_q & dir_vec[d]) == '0 && np_idle_i
+                  && !update[d] && !retire[d] && arr_room[d];
     end
   end
 
@@ -488,7 +502,7 @@ module pyl_tl_req_tags
       arr_push[d]           = 1'b0;
       arr_entry[d]          = '0;
       arr_entry[d].is_write = d == DIR_WR;
-      if (first_push[d]) begin
+      if (chunk_push[d]) begin
         arr_push[d]      = 1'b1;
         arr_entry[d].tag = update_tag[d];
       end else if (wake_push[d]) begin
@@ -502,9 +516,39 @@ module pyl_tl_req_tags
         arr_entry[d].is_local     = 1'b1;
         arr_entry[d].local_answer = local_answer[d];
       end
-      tag_push[d] = first_push[d] || wake_push[d] || retire_push[d];
+      tag_push[d] = chunk_push[d] || wake_push[d] || retire_push[d];
       push_tag[d] = arr_entry[d].tag;
     end
+  end
+
+  // Read entry with its beat range. A woken read covers every beat held, and
+  // waits for the stamp of its latest chunk. A timed-out read answers the
+  // beats it never received.
+  always_comb begin
+    rd_entry              = '0;
+    rd_entry.is_local     = arr_entry[DIR_RD].is_local;
+    rd_entry.tag          = arr_entry[DIR_RD].tag;
+    rd_entry.local_answer = arr_entry[DIR_RD].local_answer;
+    if (chunk_push[DIR_RD]) begin
+      rd_entry.beat     = rd_up_beat_i;
+      rd_entry.beat_end = 5'(rd_up_beat_i) + rd_up_nbeats_i;
+      rd_entry.stamp    = rd_up_stamp_i;
+    end else if (wake_push[DIR_RD]) begin
+      rd_entry.beat_end = received_q[wake_tag[DIR_RD]];
+      rd_entry.stamp    = stamp_q[wake_tag[DIR_RD]];
+    end else if (retire_push[DIR_RD]) begin
+      rd_entry.beat     = received_q[head_q[DIR_RD]][3:0];
+      rd_entry.beat_end = 5'(info_q[head_q[DIR_RD]].axlen) + 5'd1;
+      rd_entry.fill     = 1'b1;
+    end
+  end
+
+  // A write has one entry, and a read's entry of its last chunk or its
+  // timeout is its last
+  always_comb begin
+    final_push[DIR_WR] = tag_push[DIR_WR];
+    final_push[DIR_RD] = (chunk_push[DIR_RD] && rd_up_last_i)
+                       || (wake_push[DIR_RD] && rx_done_q[wake_tag[DIR_RD]]) || retire_push[DIR_RD];
   end
 
   always_comb begin
@@ -535,14 +579,16 @@ module pyl_tl_req_tags
     end
 
     for (int d = 0; d < DIRS; d++) begin
-      if (first_park[d]) begin
+      if (chunk_park[d]) begin
         parked_d[update_tag[d]] = 1'b1;
       end
-
-      // Entry queued, its follower may enter next
       if (tag_push[d]) begin
-        newest_d[push_tag[d]] = 1'b0;
         parked_d[push_tag[d]] = 1'b0;
+      end
+
+      // Last entry queued, its follower may enter next
+      if (final_push[d]) begin
+        newest_d[push_tag[d]] = 1'b0;
         if (follower_valid_q[push_tag[d]]) begin
           wait_d[follower_q[push_tag[d]]] = 1'b0;
         end
@@ -572,24 +618,38 @@ module pyl_tl_req_tags
   // Other entries always pass through the queue, so nothing waits on the
   // return path's decision but a completion, and the entry offered is built
   // from the update register alone.
-  assign rd_new_valid_o = first_push[DIR_RD];
-  assign rd_new_o = '{is_local: 1'b0, is_write: 1'b0, tag: rd_up_tag_i, local_answer: '0};
-  assign wr_new_valid_o = first_push[DIR_WR];
+  assign rd_new_valid_o = chunk_push[DIR_RD];
+  assign rd_new_o = '{
+          is_local: 1'b0,
+          tag: rd_up_tag_i,
+          beat: rd_up_beat_i,
+          beat_end: 5'(rd_up_beat_i) + rd_up_nbeats_i,
+          stamp: rd_up_stamp_i,
+          fill: 1'b0,
+          local_answer: '0
+      };
+  assign wr_new_valid_o = chunk_push[DIR_WR];
   assign wr_new_o = '{is_local: 1'b0, is_write: 1'b1, tag: wr_up_tag_i, local_answer: '0};
 
-  pyl_tl_req_arrive u_rd_arrive (
+  pyl_tl_req_arrive #(
+      .DEPTH(RD_ARRIVE_DEPTH),
+      .WIDTH($bits(rd_arrive_t))
+  ) u_rd_arrive (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push_i     (arr_push[DIR_RD] && !new_take[DIR_RD]),
-      .push_data_i(arr_entry[DIR_RD]),
+      .push_data_i(rd_entry),
       .valid_o    (rd_arr_valid_o),
       .ready_i    (rd_arr_ready_i),
       .data_o     (rd_arr_o),
       .empty_o    (rd_arr_empty_o),
-      .count_o    (arr_count[DIR_RD])
+      .count_o    (rd_arr_count)
   );
 
-  pyl_tl_req_arrive u_wr_arrive (
+  pyl_tl_req_arrive #(
+      .DEPTH(ARRIVE_DEPTH),
+      .WIDTH($bits(arrive_t))
+  ) u_wr_arrive (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push_i     (arr_push[DIR_WR] && !new_take[DIR_WR]),
@@ -598,7 +658,7 @@ module pyl_tl_req_tags
       .ready_i    (wr_arr_ready_i),
       .data_o     (wr_arr_o),
       .empty_o    (wr_arr_empty_o),
-      .count_o    (arr_count[DIR_WR])
+      .count_o    (wr_arr_count)
   );
 
   // ===========================================================================
@@ -762,13 +822,14 @@ module pyl_tl_req_tags
   assign wr_lk_info_o = info_q[wr_lk_tag_i];
 
   assign rs_info_o = info_q[rs_tag_i];
-  assign rs_received_o = received_q[rs_tag_i];
-  assign rs_answered_o = answered_q[rs_tag_i];
-  assign rs_stamp_o = stamp_q[rs_tag_i];
   assign rs_resp_o = resp_q[rs_tag_i];
   assign rs_base_o = base_q[rs_tag_i];
   assign rs_res_o = res_q[rs_tag_i];
-  assign rd_arr_base_o = base_q[rd_arr_o.tag];
+
+  // First slot of the entry at the queue head
+  assign rd_arr_base_o = base_q[rd_arr_o.tag] + beat_offset(
+      5'(rd_arr_o.beat), info_q[rd_arr_o.tag].size
+  );
 
   assign bs_info_o = info_q[bs_tag_i];
   assign bs_received_o = received_q[bs_tag_i];
@@ -805,10 +866,23 @@ module pyl_tl_req_tags
   `PYL_ASSERT(a_link_single, $onehot0(link_match))
   `PYL_ASSERT(a_link_fresh, (link_match & follower_valid_q) == '0)
   `PYL_ASSERT(a_parked_held, (parked_q & free_vec) == '0)
-  `PYL_ASSERT(a_rd_one_push, $onehot0({first_push[DIR_RD], wake_push[DIR_RD], retire_push[DIR_RD]}))
-  `PYL_ASSERT(a_wr_one_push, $onehot0({first_push[DIR_WR], wake_push[DIR_WR], retire_push[DIR_WR]}))
+  `PYL_ASSERT(a_rd_one_push, $onehot0({chunk_push[DIR_RD], wake_push[DIR_RD], retire_push[DIR_RD]}))
+  `PYL_ASSERT(a_wr_one_push, $onehot0({chunk_push[DIR_WR], wake_push[DIR_WR], retire_push[DIR_WR]}))
+  `PYL_ASSERT(a_wr_one_entry, chunk_push[DIR_WR] |-> !queued_q[wr_up_tag_i])
+  `PYL_ASSERT(a_rd_head_not_held,
+              retire[DIR_RD] |-> !wait_q[head_q[DIR_RD]] && !parked_q[head_q[DIR_RD]])
+  `PYL_ASSERT(a_rd_park_from_start,
+              (chunk_park[DIR_RD] && !parked_q[rd_up_tag_i]) |-> received_q[rd_up_tag_i] == '0)
+  `PYL_ASSERT(a_rd_fill_beats,
+              retire[DIR_RD] |-> received_q[head_q[DIR_RD]] <= 5'(info_q[head_q[DIR_RD]].axlen))
   `PYL_ASSERT_KNOWN(a_known_ctrl, {tag_avail_o, room_ok_o, rd_arr_valid_o, wr_arr_valid_o, busy_o})
 `ifndef SYNTHESIS
+  // Beats of a read entry lie inside its transaction
+  logic rd_entry_in_range;
+  assign rd_entry_in_range = 5'(rd_entry.beat) < rd_entry.beat_end
+                           && rd_entry.beat_end <= 5'(info_q[rd_entry.tag].axlen) + 5'd1;
+  `PYL_ASSERT(a_rd_range, (arr_push[DIR_RD] && !rd_entry.is_local) |-> rd_entry_in_range)
+
   // A tag is linked to its predecessor before any completion or timeout of it
   logic link_in_use;
   assign link_in_use = (rd_up_valid_i && rd_up_tag_i == link_tag_q)
@@ -838,7 +912,11 @@ module pyl_tl_req_tags
   `PYL_COVER(c_two_retires, &retire)
   `PYL_COVER(c_ended_retire, retire[DIR_RD] && session_up_i && ended_q[head_q[DIR_RD]])
   `PYL_COVER(c_tags_exhausted, !tag_avail_o)
-  `PYL_COVER(c_parked, |first_park)
+  `PYL_COVER(c_parked, |chunk_park)
+  `PYL_COVER(c_rd_park_later_chunk, chunk_park[DIR_RD] && parked_q[rd_up_tag_i])
+  `PYL_COVER(c_rd_partial_wake, wake_push[DIR_RD] && !final_push[DIR_RD])
+  `PYL_COVER(c_rd_queue_deep, rd_arr_count > RD_ARR_CNT_W'(ARRIVE_DEPTH))
+  `PYL_COVER(c_rd_partial_retire, retire[DIR_RD] && received_q[head_q[DIR_RD]] != '0)
   `PYL_COVER(c_wake, |wake_push)
   `PYL_COVER(c_two_updates, rd_up_valid_i && wr_up_valid_i)
   `PYL_COVER(c_two_unlinks, &unlink)

@@ -65,6 +65,9 @@ module tb_tl_req;
   int    meet_wr_at;
   int    meet_r_stall;
   int    meet_rounds;
+  int    rserve_mode;
+  int    order_check;
+  int    chunk_max;
   int    errors;
 
   initial begin
@@ -107,6 +110,9 @@ module tb_tl_req;
     if (!$value$plusargs("meet_wr_at=%d", meet_wr_at)) meet_wr_at = 0;
     if (!$value$plusargs("meet_r_stall=%d", meet_r_stall)) meet_r_stall = 0;
     if (!$value$plusargs("meet_rounds=%d", meet_rounds)) meet_rounds = 4;
+    if (!$value$plusargs("rserve=%d", rserve_mode)) rserve_mode = 0;
+    if (!$value$plusargs("order_check=%d", order_check)) order_check = 0;
+    if (!$value$plusargs("chunk_max=%d", chunk_max)) chunk_max = 0;
     void'($urandom(seed));
     errors = 0;
   end
@@ -978,6 +984,7 @@ module tb_tl_req;
       left = txns[ti].axlen + 1 - first;
       cnt  = 1 + $urandom % ((left < bpc) ? left : bpc);
       if (chance(50) || chunk_gap > 0) cnt = (left < bpc) ? left : bpc;
+      if (chunk_max > 0 && cnt > chunk_max) cnt = chunk_max;
       h = make_header(
           cnt * spb,
           4'h9,
@@ -2157,6 +2164,330 @@ module tb_tl_req;
   endtask
 
   // ===========================================================================
+  // Directed: R served per completion
+  // ===========================================================================
+  // Reads are completed chunk by chunk in a chosen order on an idle, ready R
+  // channel. Section 5.2 gives the R order from the completion order and the
+  // per-ID hold, section 7.5 the bound of three cycles after the receiver's.
+  typedef struct {
+    int burst;
+    int beat;
+  } beat_ref_s;
+
+  task automatic send_chunk(int ti, output longint eop_at);
+    int fi;
+    int seen;
+    eop_at = -1;
+    @(negedge clk);
+    while (rd_msg.size() != 0) @(negedge clk);
+    seen = rd_eops.size();
+    far_index(ti, fi);
+    if (fi < 0) return;
+    build_completion(fi);
+    while (rd_eops.size() == seen) @(posedge clk);
+    eop_at = rd_eops[seen];
+  endtask
+
+  task automatic add_read(int id, longint addr, int len, output int bi, output int ti);
+    make_np(0, id, addr, len, 4);
+    bi = bursts.size() - 1;
+    ti = bursts[bi].first_txn;
+  endtask
+
+  task automatic wait_reads_sent(int tis[$]);
+    int waited = 0;
+    bit all_sent = 0;
+    while (!all_sent && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+      all_sent = 1;
+      foreach (tis[i]) if (!txns[tis[i]].sent) all_sent = 0;
+    end
+    if (!all_sent) fail("reads of the directed order were not sent");
+    repeat (10) @(posedge clk);
+  endtask
+
+  function automatic int r_index(int bi, int g);
+    foreach (r_log[j]) if (r_log[j].burst == bi && r_log[j].beat == g) return j;
+    return -1;
+  endfunction
+
+  // First RVALID of a read, with R always ready, against its completion
+  task automatic check_first_r(string what, int bi, int g, longint eop_at, int bound);
+    automatic int k = r_index(bi, g);
+    automatic int lat;
+    if (k < 0) begin
+      fail($sformatf("no R beat for %s", what));
+      return;
+    end
+    lat = int'(r_log[k].at - eop_at);
+    $display("MEASURE %s %s_cpl_to_rvalid_cycles %0d", test_name, what, lat);
+    if (lat > bound) fail($sformatf("%s completion to its first RVALID took %0d cycles", what, lat));
+  endtask
+
+  function automatic void expect_beats(ref beat_ref_s seq[$], input int bi, input int from,
+                                       input int upto);
+    for (int g = from; g <= upto; g++) seq.push_back('{burst: bi, beat: g});
+  endfunction
+
+  task automatic check_r_sequence(beat_ref_s seq[$]);
+    if (r_log.size() != seq.size()) begin
+      fail($sformatf("%0d R beats, expected %0d", r_log.size(), seq.size()));
+    end
+    foreach (seq[i]) begin
+      if (i >= r_log.size()) break;
+      if (r_log[i].burst != seq[i].burst || r_log[i].beat != seq[i].beat) begin
+        fail($sformatf("R beat %0d is beat %0d of burst %0d, expected beat %0d of burst %0d", i,
+                       r_log[i].beat, r_log[i].burst, seq[i].beat, seq[i].burst));
+        break;
+      end
+    end
+  endtask
+
+  // Mode 1: a one-chunk read of ID 14 completes between the two chunks of a
+  // read of ID 8, after the first chunk has been returned. Mode 2: the same,
+  // with the read of ID 14 arriving while the first chunk is being returned.
+  task automatic rserve_between();
+    beat_ref_s seq[$];
+    int        a_bi;
+    int        a_ti;
+    int        c_bi;
+    int        c_ti;
+    longint    a1_at;
+    longint    a2_at;
+    longint    c_at;
+    int        k7;
+    int        kc;
+    add_read(8, 64'h1_0000, 15, a_bi, a_ti);
+    add_read(14, 64'h2_0000, 0, c_bi, c_ti);
+    wait_reads_sent('{a_ti, c_ti});
+    send_chunk(a_ti, a1_at);
+    if (rserve_mode == 1) repeat (30) @(posedge clk);
+    send_chunk(c_ti, c_at);
+    repeat (15) @(posedge clk);
+    send_chunk(a_ti, a2_at);
+    wait_drained(2000);
+    expect_beats(seq, a_bi, 0, 7);
+    expect_beats(seq, c_bi, 0, 0);
+    expect_beats(seq, a_bi, 8, 15);
+    check_r_sequence(seq);
+    if (rserve_mode == 1) begin
+      check_first_r("id14", c_bi, 0, c_at, 3);
+    end else begin
+      // Only the beats of the chunk in service go ahead
+      k7 = r_index(a_bi, 7);
+      kc = r_index(c_bi, 0);
+      if (k7 < 0 || kc < 0) begin
+        fail("R beats of the directed reads missing");
+      end else begin
+        $display("MEASURE %s id14_after_chunk_end_cycles %0d cpl_to_rvalid_cycles %0d", test_name,
+                 r_log[kc].at - r_log[k7].at, r_log[kc].at - c_at);
+        if (r_log[k7].at < c_at) fail("first chunk was returned before the read of ID 14 arrived");
+        if (r_log[kc].at - r_log[k7].at > 2)
+          fail($sformatf("read of ID 14 took %0d cycles after the chunk in service ended",
+                         r_log[kc].at - r_log[k7].at));
+      end
+    end
+  endtask
+
+  // Mode 3: reads A and B of ID 8, C and D of ID 14 and E of ID 3. The far
+  // side completes A's first chunk, C, B, E, A's second chunk and D. B waits
+  // for the end of A, the rest are returned as they arrive.
+  task automatic rserve_same_id();
+    beat_ref_s seq[$];
+    int        bi   [5];
+    int        ti   [5];
+    longint    at   [6];
+    add_read(8, 64'h1_0000, 15, bi[0], ti[0]);
+    add_read(8, 64'h3_0000, 3, bi[1], ti[1]);
+    add_read(14, 64'h2_0000, 0, bi[2], ti[2]);
+    add_read(14, 64'h4_0000, 1, bi[3], ti[3]);
+    add_read(3, 64'h5_0000, 1, bi[4], ti[4]);
+    wait_reads_sent('{ti[0], ti[1], ti[2], ti[3], ti[4]});
+    send_chunk(ti[0], at[0]);
+    repeat (30) @(posedge clk);
+    send_chunk(ti[2], at[1]);
+    repeat (10) @(posedge clk);
+    send_chunk(ti[1], at[2]);
+    repeat (10) @(posedge clk);
+    send_chunk(ti[4], at[3]);
+    repeat (10) @(posedge clk);
+    send_chunk(ti[0], at[4]);
+    repeat (10) @(posedge clk);
+    send_chunk(ti[3], at[5]);
+    wait_drained(2000);
+    expect_beats(seq, bi[0], 0, 7);
+    expect_beats(seq, bi[2], 0, 0);
+    expect_beats(seq, bi[4], 0, 1);
+    expect_beats(seq, bi[0], 8, 15);
+    expect_beats(seq, bi[1], 0, 3);
+    expect_beats(seq, bi[3], 0, 1);
+    check_r_sequence(seq);
+    check_first_r("id14", bi[2], 0, at[1], 3);
+    check_first_r("id3", bi[4], 0, at[3], 3);
+    check_first_r("id8_second_chunk", bi[0], 8, at[4], 3);
+    check_first_r("id14_second_read", bi[3], 0, at[5], 3);
+  endtask
+
+  // Mode 4: read A of ID 8 gets its first chunk and times out. Read C of ID
+  // 14 and read F of ID 5 complete while A waits, read B of ID 8 completes
+  // before A's timeout and waits for it. A's remaining beats are SLVERR.
+  task automatic rserve_timeout();
+    beat_ref_s seq[$];
+    int        bi      [4];
+    int        ti      [4];
+    longint    at      [4];
+    longint    late_at;
+    int        waited;
+    add_read(8, 64'h1_0000, 15, bi[0], ti[0]);
+    add_read(8, 64'h3_0000, 1, bi[1], ti[1]);
+    add_read(14, 64'h2_0000, 0, bi[2], ti[2]);
+    add_read(5, 64'h4_0000, 2, bi[3], ti[3]);
+    wait_reads_sent('{ti[0], ti[1], ti[2], ti[3]});
+    send_chunk(ti[0], at[0]);
+    repeat (30) @(posedge clk);
+    send_chunk(ti[2], at[1]);
+    repeat (10) @(posedge clk);
+    send_chunk(ti[1], at[2]);
+    repeat (10) @(posedge clk);
+    send_chunk(ti[3], at[3]);
+    waited = 0;
+    while (!bursts[bi[1]].done && waited < 4 * timeout_cycles + 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_beats(seq, bi[0], 0, 7);
+    expect_beats(seq, bi[2], 0, 0);
+    expect_beats(seq, bi[3], 0, 2);
+    expect_beats(seq, bi[0], 8, 15);
+    expect_beats(seq, bi[1], 0, 1);
+    check_r_sequence(seq);
+    check_first_r("id14", bi[2], 0, at[1], 3);
+    check_first_r("id5", bi[3], 0, at[3], 3);
+    if (timeouts_seen != 1) fail($sformatf("%0d timeouts, expected 1", timeouts_seen));
+
+    // The rest of A arrives late and releases its tag
+    while (longint'(cycle) - txns[ti[0]].sent_at <= longint'(timeout_cycles) * 2 + 60)
+      @(posedge clk);
+    send_chunk(ti[0], late_at);
+    send_chunk(ti[0], late_at);
+    wait_drained(2000);
+  endtask
+
+  task automatic rserve_directed();
+    hold_cpl     = 1;
+    np_ready_pct = 100;
+    p_ready_pct  = 100;
+    b_ready_pct  = 100;
+    r_ready_pct  = 100;
+    repeat (20) @(posedge clk);
+    case (rserve_mode)
+      1, 2: rserve_between();
+      3: rserve_same_id();
+      4: rserve_timeout();
+      default: fail($sformatf("unknown rserve mode %0d", rserve_mode));
+    endcase
+  endtask
+
+  // ===========================================================================
+  // Random mix: R order by completion arrival
+  // ===========================================================================
+  // A read's completion is held when the read issued before it on its ID has
+  // not received its last chunk, and is returned after that read. Every
+  // other completion is returned whole, after each completion that arrived
+  // before it. Reads of a burst that was slow, lost a chunk, was open at a
+  // session end or follows such a read on its ID are not checked. A held
+  // read counts as released a margin after its release, so a read that
+  // arrives close behind one is not checked either.
+  localparam int RELEASE_MARGIN = 32;
+
+  task automatic check_r_arrival_order();
+    longint rel        [int];
+    bit     known      [int];
+    int     prev       [int];
+    int     last_of_id [int];
+    longint last_at    [int];
+    bit     clean      [int];
+    int     r_at_index [longint];
+    int     checked = 0;
+    int     held = 0;
+    int     prev_end = -1;
+    longint prev_cpl_at = -1;
+    foreach (r_log[j]) r_at_index[longint'(r_log[j].burst)*4096+r_log[j].beat] = j;
+
+    // Reads whose completions all arrived in time, and their last arrival
+    foreach (rd_log[i]) begin
+      automatic int t = rd_log[i].txn;
+      if (t < 0) continue;
+      if (!clean.exists(t)) clean[t] = 1;
+      if (!rd_log[i].timed) clean[t] = 0;
+      last_at[t] = rd_log[i].at;
+    end
+
+    // Release of each read's last entry, in issue order per ID
+    foreach (txns[t]) begin
+      automatic burst_s bu = bursts[txns[t].burst];
+      automatic int p;
+      automatic bit ok;
+      if (bu.is_write || bu.local_ans) continue;
+      p = last_of_id.exists(bu.id) ? last_of_id[bu.id] : -1;
+      prev[t] = p;
+      last_of_id[bu.id] = t;
+      ok = clean.exists(t) && clean[t] && !(bu.slow || bu.lenient || bu.open_at_end)
+         && !txns[t].lose && !txns[t].withheld;
+      known[t] = ok && (p < 0 || known[p]);
+      if (known[t]) begin
+        rel[t] = last_at[t];
+        if (p >= 0 && rel[p] >= last_at[t]) rel[t] = rel[p] + RELEASE_MARGIN;
+      end
+    end
+
+    // Completions free of any hold, in arrival order
+    foreach (rd_log[i]) begin
+      automatic cpl_log_s c = rd_log[i];
+      automatic int t = c.txn;
+      automatic int p;
+      automatic int bi;
+      automatic int count;
+      automatic int g;
+      automatic int k_first;
+      automatic int k_last;
+      if (t < 0 || !known.exists(t) || !known[t]) continue;
+      p = prev[t];
+      if (p >= 0 && rel[p] >= c.at) begin
+        held++;
+        continue;
+      end
+      bi = txns[t].burst;
+      count = txns[t].axlen + 1 - c.first;
+      for (int j = i + 1; j < rd_log.size(); j++) begin
+        if (rd_log[j].txn == t) begin
+          count = rd_log[j].first - c.first;
+          break;
+        end
+      end
+      g = 16 * (t - bursts[bi].first_txn) + c.first;
+      if (!r_at_index.exists(longint'(bi) * 4096 + g)
+          || !r_at_index.exists(longint'(bi) * 4096 + g + count - 1)) begin
+        fail($sformatf("R beats of the read completion of cycle %0d missing", c.at));
+        continue;
+      end
+      k_first = r_at_index[longint'(bi)*4096+g];
+      k_last  = r_at_index[longint'(bi)*4096+g+count-1];
+      checked++;
+      if (k_last - k_first != count - 1)
+        fail($sformatf("read completion of cycle %0d not returned in one piece", c.at));
+      if (k_first < prev_end)
+        fail($sformatf("read completion of cycle %0d returned before that of cycle %0d", c.at,
+                       prev_cpl_at));
+      prev_end = k_last;
+      prev_cpl_at = c.at;
+    end
+    $display("MEASURE %s completions_order_checked %0d held %0d", test_name, checked, held);
+    if (checked < 100) fail("too few read completions checked for order");
+  endtask
+
+  // ===========================================================================
   // Random mix: latency of each completion that finds its channel idle
   // ===========================================================================
   // R and B are always ready and no stamp waits. A completion is timed when
@@ -2338,6 +2669,8 @@ module tb_tl_req;
       cut_tag_then_local();
     end else if (meet_beats > 0) begin
       cpl_meet();
+    end else if (rserve_mode > 0) begin
+      rserve_directed();
     end else begin
       for (int i = 0; i < long_reads; i++) make_burst(0, 1);
       for (int i = 0; i < n_writes || i < n_reads; i++) begin
@@ -2381,6 +2714,7 @@ module tb_tl_req;
       end
       wait_drained(200000);
       if (test_name inside {"cpl_mix_latency", "cpl_mix_latency_end"}) check_mix_latency();
+      if (order_check != 0) check_r_arrival_order();
       if (test_name == "session_down") begin
         foreach (bursts[i])
         if (!bursts[i].local_ans) fail("burst carried while the session is down");
