@@ -626,11 +626,24 @@ tag before it is sent.
 
 Because room is reserved before a read is sent, the receive path always has
 room for a completion, and ``rx_axis_tready_o`` never drops for lack of space
-when the peer respects the credits. It is low only while the parser takes a
-further message start of the same beat (one cycle for each start after the
-first), and in the cycle after a beat that gave the requester more than one
-completion beat at once. A stream of 9-slot completions at four slots a cycle
-never needs the second case.
+when the peer respects the credits. It is low only while the parser still
+holds message starts of a beat, and in the cycle after a beat that gave the
+requester more than one read completion beat at once. A stream of 9-slot
+completions at four slots a cycle never needs the second case.
+
+In each cycle the parser takes the tail of the open message, one start in
+stream order, and, ahead of that start, the first ``CPL_RD`` and the first
+``CPL_WR`` still held that pass the checks of section 4.4 while the session
+is up. The start in stream order is taken only when every start before it is
+taken in an earlier cycle or the same one. A completion that is not relaxed waits behind a posted write of its
+beat that passes those checks, unless that write is the start taken in order
+in the same cycle, and no completion is taken ahead of an init. A completion
+is therefore passed to the requester in the cycle its last receive beat is
+taken, unless a completion of the same stream or, when it is not relaxed, a
+posted write lies ahead of it in that beat. The stamp of a relaxed completion
+taken ahead of a posted write that ends its transaction counts that write,
+also when the write is then dropped as malformed or as an overdraw. The
+requester does not read the stamp of a relaxed completion.
 
 7 Units and timing
 ==================

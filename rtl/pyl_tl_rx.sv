@@ -19,10 +19,13 @@ module pyl_tl_rx
     input logic link_up_i,
     input logic enable_i,
 
-    // Completions to the requester
-    output logic      cpl_valid_o,
-    input  logic      cpl_ready_i,
-    output msg_beat_t cpl_beat_o,
+    // Read and write completions to the requester
+    output logic      rd_cpl_valid_o,
+    input  logic      rd_cpl_ready_i,
+    output msg_beat_t rd_cpl_beat_o,
+    output logic      wr_cpl_valid_o,
+    input  logic      wr_cpl_ready_i,
+    output msg_beat_t wr_cpl_beat_o,
 
     // Requests to the completer
     output logic      p_valid_o,
@@ -154,9 +157,12 @@ module pyl_tl_rx
       .head_len_m1_o    (head_len_m1),
       .head_count_o     (head_count),
       .head_stamp_o     (head_stamp),
-      .cpl_valid_o      (cpl_valid_o),
-      .cpl_ready_i      (cpl_ready_i),
-      .cpl_beat_o       (cpl_beat_o),
+      .rd_cpl_valid_o   (rd_cpl_valid_o),
+      .rd_cpl_ready_i   (rd_cpl_ready_i),
+      .rd_cpl_beat_o    (rd_cpl_beat_o),
+      .wr_cpl_valid_o   (wr_cpl_valid_o),
+      .wr_cpl_ready_i   (wr_cpl_ready_i),
+      .wr_cpl_beat_o    (wr_cpl_beat_o),
       .init_valid_o     (init_valid),
       .init_hdr_o       (init_hdr),
       .credit_valid_o   (credit_valid),

@@ -52,10 +52,13 @@ module pyl_tl_rx_parser
     output logic  [SLOT_CNT_W-1:0] head_count_o,
     output logic  [   STAMP_W-1:0] head_stamp_o,
 
-    // Completions to the requester
-    output logic      cpl_valid_o,
-    input  logic      cpl_ready_i,
-    output msg_beat_t cpl_beat_o,
+    // Read and write completions to the requester
+    output logic      rd_cpl_valid_o,
+    input  logic      rd_cpl_ready_i,
+    output msg_beat_t rd_cpl_beat_o,
+    output logic      wr_cpl_valid_o,
+    input  logic      wr_cpl_ready_i,
+    output msg_beat_t wr_cpl_beat_o,
 
     // Control messages
     output logic        init_valid_o,
@@ -86,6 +89,7 @@ module pyl_tl_rx_parser
   } open_e;
 
   typedef logic [2:0] pos_t;
+  typedef logic [BEAT_SLOTS-1:0] mask_t;
 
   // Write in progress of one class
   typedef struct packed {
@@ -94,12 +98,16 @@ module pyl_tl_rx_parser
     logic [4:0]             next_beat;
   } write_t;
 
-  // Three beats can enter in one cycle: the tail's full beat and last beat of
-  // a completion longer than nine slots, which the requester drops, and the
-  // first beat of the next completion
+  // Three read completion beats can enter in one cycle: the tail's full beat
+  // and last beat of a completion longer than nine slots, which the requester
+  // drops, and the first beat of the next read completion
   localparam int unsigned CPL_DEPTH = 4;
   localparam int unsigned CPL_PUSH_MAX = 3;
   localparam int unsigned CPL_PTR_W = $clog2(CPL_DEPTH);
+
+  // One write completion enters a cycle and one leaves
+  localparam int unsigned WR_DEPTH = 2;
+  localparam int unsigned WR_PTR_W = $clog2(WR_DEPTH);
 
   // ===========================================================================
   // State
@@ -107,9 +115,9 @@ module pyl_tl_rx_parser
   logic tready_q, tready_d;
   logic hold_valid_q, hold_valid_d;
   slot_t [BEAT_SLOTS-1:0] hold_slots_q;
-  logic [BEAT_SLOTS-1:0] hold_start_q;
+  mask_t hold_start_q;
   pos_t hold_kept_q;
-  pos_t hold_pos_q, hold_pos_d;
+  mask_t hold_pending_q, hold_pending_d;
 
   // Open message, the one whose slots continue in the next beat
   logic open_valid_q, open_valid_d;
@@ -125,27 +133,33 @@ module pyl_tl_rx_parser
   write_t np_write_q, np_write_d;
   logic [STAMP_W-1:0] p_count_q, p_count_d;
 
-  // Completion beats, the open completion's partial beat apart
+  // Read completion beats, the open completion's partial beat apart
   msg_beat_t partial_q, partial_d;
   msg_beat_t cpl_fifo_q[CPL_DEPTH];
   logic [CPL_PTR_W-1:0] cpl_wr_q;
   logic [CPL_PTR_W-1:0] cpl_rd_q;
   logic [CPL_PTR_W:0] cpl_used_q, cpl_used_d;
 
-  logic p_received_q, np_received_q, cpl_received_q;
+  // Write completion beats
+  msg_beat_t wr_fifo_q[WR_DEPTH];
+  logic [WR_PTR_W-1:0] wr_wr_q;
+  logic [WR_PTR_W-1:0] wr_rd_q;
+  logic [WR_PTR_W:0] wr_used_q, wr_used_d;
+
+  logic p_received_q, np_received_q;
+  logic [1:0] cpl_received_q;
   logic no_session_q, aborted_q, malformed_q, overdraw_q;
 
   // ===========================================================================
   // Current beat
   // ===========================================================================
   logic fresh;
-  logic cur_valid;
   slot_t [BEAT_SLOTS-1:0] cur_slots;
-  logic [BEAT_SLOTS-1:0] cur_start;
-  logic [BEAT_SLOTS-1:0] port_kept;
+  mask_t cur_start;
+  mask_t pending;
+  mask_t port_kept;
   pos_t port_kept_count;
   pos_t cur_kept;
-  pos_t cur_pos;
   logic cur_abort;
 
   assign fresh = rx_axis_tvalid_i && tready_q;
@@ -161,40 +175,46 @@ module pyl_tl_rx_parser
   // The ready is low while a beat is held, so the registered ready alone
   // steers the beat muxes and the port valid only qualifies them. The hold
   // flag stays off these wide muxes because it also drives busy_o.
-  assign cur_valid = fresh || hold_valid_q;
   assign cur_slots = tready_q ? rx_axis_tdata_i : hold_slots_q;
   assign cur_start = tready_q ? rx_axis_tuser_i[BEAT_SLOTS-1:0] & port_kept : hold_start_q;
   assign cur_kept  = tready_q ? port_kept_count : hold_kept_q;
-  assign cur_pos   = tready_q ? '0 : hold_pos_q;
   assign cur_abort = fresh && rx_axis_tuser_i[AXIS_ABORT_BIT];
 
-  // First start at or after the position, and the start after it
-  logic [BEAT_SLOTS-1:0] starts_ahead;
-  logic has_head;
-  logic more;
-  pos_t head_pos;
-  pos_t next_pos;
+  // A fresh beat has every start pending, a held one those not yet taken
+  assign pending   = tready_q ? (rx_axis_tvalid_i ? cur_start : '0) : hold_pending_q;
 
-  always_comb begin
-    head_pos = cur_kept;
-    next_pos = cur_kept;
+  // Lowest set bit, the slots below a slot, and more than one bit set
+  function automatic mask_t first_of(mask_t mask);
+    return mask & (~mask + 1'b1);
+  endfunction
+
+  function automatic mask_t lower(int slot);
+    return mask_t'((1 << slot) - 1);
+  endfunction
+
+  function automatic logic several(mask_t mask);
+    return (mask & (mask - 1'b1)) != '0;
+  endfunction
+
+  function automatic pos_t position(mask_t onehot);
+    position = '0;
     for (int slot = 0; slot < BEAT_SLOTS; slot++) begin
-      starts_ahead[slot] = cur_valid && cur_start[slot] && pos_t'(slot) >= cur_pos;
+      if (onehot[slot]) position = position | pos_t'(slot);
     end
-    for (int slot = BEAT_SLOTS - 1; slot >= 0; slot--) begin
-      if (starts_ahead[slot]) head_pos = pos_t'(slot);
-    end
-    for (int slot = BEAT_SLOTS - 1; slot >= 0; slot--) begin
-      if (starts_ahead[slot] && pos_t'(slot) > head_pos) next_pos = pos_t'(slot);
-    end
-  end
+  endfunction
 
-  assign has_head = starts_ahead != '0;
-  assign more     = has_head && next_pos < cur_kept;
+  // First start of the beat, which ends the tail
+  logic any_start;
+  pos_t first_pos;
+
+  assign any_start = cur_start != '0;
+  assign first_pos = position(first_of(cur_start));
 
   // ===========================================================================
   // Tail of the open message
   // ===========================================================================
+  // Only a fresh beat has a tail. In a held beat the open message can belong
+  // to a completion taken ahead of the beat's other starts.
   pos_t tail_slots;
   logic tail_fits;
   logic open_live;
@@ -205,16 +225,16 @@ module pyl_tl_rx_parser
   logic tail_abort;
   pos_t tail_take;
 
-  assign tail_slots = (has_head ? head_pos : cur_kept) - cur_pos;
+  assign tail_slots = any_start ? first_pos : cur_kept;
   assign tail_fits  = LEN_W'(tail_slots) >= open_left_q;
 
   // A session end drops the open request or completion
   assign killed     = open_valid_q && !open_drop_q && open_class_q != OPEN_NONE && !session_up_i;
   assign open_live  = open_valid_q && !open_drop_q && !killed;
-  assign tail_abort = cur_valid && open_valid_q && cur_abort;
-  assign tail_end   = cur_valid && open_valid_q && !cur_abort && tail_fits;
-  assign tail_cut   = cur_valid && open_valid_q && !cur_abort && !tail_fits && has_head;
-  assign tail_cont  = cur_valid && open_valid_q && !cur_abort && !tail_fits && !has_head;
+  assign tail_abort = fresh && open_valid_q && cur_abort;
+  assign tail_end   = fresh && open_valid_q && !cur_abort && tail_fits;
+  assign tail_cut   = fresh && open_valid_q && !cur_abort && !tail_fits && any_start;
+  assign tail_cont  = fresh && open_valid_q && !cur_abort && !tail_fits && !any_start;
   assign tail_take  = tail_end ? pos_t'(open_left_q) : tail_slots;
 
   // Write in progress after the tail's commit
@@ -244,8 +264,9 @@ module pyl_tl_rx_parser
   // ===========================================================================
   // Header checks of every slot
   // ===========================================================================
-  // Each slot is checked as if it were the header, and the head position only
-  // selects the result, to keep the decode off the end of the start search
+  // Each slot is checked as if it were a header, with its span to the next
+  // start of the beat, and the head choices only select the results, to keep
+  // the decode off the end of the start search
   typedef struct packed {
     logic p_wr;
     logic p_data;
@@ -258,14 +279,22 @@ module pyl_tl_rx_parser
     logic credit;
     logic [3:0] len;
     logic bad;
+    pos_t span;
+    logic fits;
+    logic cut;
+    logic cont;
     logic open_match;
     logic p_held_match;
     logic np_held_match;
   } slot_check_t;
 
   slot_check_t [BEAT_SLOTS-1:0] slot_check;
-  slot_check_t                  check;
-  logic        [BEAT_SLOTS-1:0] head_onehot;
+  mask_t                        early_rd;
+  mask_t                        early_wr;
+  mask_t                        blocking;
+  mask_t                        posted;
+  mask_t                        posted_last;
+  mask_t                        relaxed;
 
   for (genvar slot = 0; slot < BEAT_SLOTS; slot++) begin : g_check
     hdr_common_t field;
@@ -273,6 +302,9 @@ module pyl_tl_rx_parser
     logic        any_type;
     logic        single;
     logic        multi;
+    pos_t        span_end;
+    logic        last_start;
+    logic        cut_by_start;
 
     assign field = hdr_common_t'(cur_slots[slot][$bits(hdr_common_t)-1:0]);
     assign request = req_hdr_t'(cur_slots[slot]);
@@ -298,28 +330,135 @@ module pyl_tl_rx_parser
         || (field.mtype inside {MSG_P_WR, MSG_NP_WR, MSG_NP_RD}
             && (request.size > 3'(SIZE_MAX) || request.burst == 2'd3));
 
+    // Span to the next start, processed or not, or to the end of the beat
+    always_comb begin
+      span_end   = cur_kept;
+      last_start = 1'b1;
+      for (int later = BEAT_SLOTS - 1; later > slot; later--) begin
+        if (cur_start[later]) begin
+          span_end   = pos_t'(later);
+          last_start = 1'b0;
+        end
+      end
+    end
+
+    // A later start within the length cuts the message. This is the same as
+    // a short span before a later start, without the subtract and compare.
+    always_comb begin
+      cut_by_start = 1'b0;
+      for (int later = slot + 1; later < BEAT_SLOTS; later++) begin
+        if (cur_start[later] && 4'(later - slot) <= field.len) cut_by_start = 1'b1;
+      end
+    end
+
+    assign slot_check[slot].span = span_end - pos_t'(slot);
+    assign slot_check[slot].fits = LEN_W'(slot_check[slot].span) > LEN_W'(field.len);
+    assign slot_check[slot].cut  = cut_by_start;
+    assign slot_check[slot].cont = !slot_check[slot].fits && last_start;
+
+    `PYL_ASSERT(a_cut_span, cut_by_start == (!slot_check[slot].fits && !last_start))
+
     assign slot_check[slot].open_match = field.tag == open_tag_q && 5'(field.beat) == open_next_q;
     assign slot_check[slot].p_held_match = p_write_q.valid && field.tag == p_write_q.tag
         && 5'(field.beat) == p_write_q.next_beat;
     assign slot_check[slot].np_held_match = np_write_q.valid && field.tag == np_write_q.tag
         && 5'(field.beat) == np_write_q.next_beat;
 
-    logic unused;
-    assign unused = ^{field.qos, field.relaxed, field.strb, field.last, field.nbeats, field.id,
-                      request.addr, request.prot, request.cache, request.axlen, request.common};
-  end
+    // Completions that pass the field checks can be taken ahead of the
+    // beat's other starts, and posted writes that pass them hold back
+    // completions that are not relaxed
+    assign early_rd[slot] = slot_check[slot].cpl_rd && field.len != '0 && !cut_by_start;
+    assign early_wr[slot] = slot_check[slot].cpl_wr && field.len == '0;
+    assign posted[slot] = (slot_check[slot].p_wr || slot_check[slot].p_data)
+        && !slot_check[slot].bad && !cut_by_start;
+    assign posted_last[slot] = posted[slot] && field.last;
+    assign blocking[slot] = slot_check[slot].init;
+    assign relaxed[slot] = field.relaxed;
 
-  always_comb begin
-    head_onehot = '0;
-    check       = '0;
-    for (int slot = 0; slot < BEAT_SLOTS; slot++) begin
-      head_onehot[slot] = starts_ahead[slot] && (starts_ahead & BEAT_SLOTS'((1 << slot) - 1)) == '0;
-      if (head_onehot[slot]) check = check | slot_check[slot];
-    end
+    logic unused;
+    assign unused = ^{field.qos, field.strb, field.nbeats, field.id, request.addr,
+                      request.prot, request.cache, request.axlen, request.common};
   end
 
   // ===========================================================================
-  // Header of a new message
+  // Head choice
+  // ===========================================================================
+  // Each cycle takes at most one in-order head and one read and one write
+  // completion ahead of it. The in-order head goes only once every pending
+  // start before it is a completion taken in the same cycle. A completion
+  // that is not relaxed waits for every posted write before it but the
+  // in-order head taken with it, and no completion passes an init, whose
+  // session end must reach the completions behind it.
+  mask_t rd_pending;
+  mask_t wr_pending;
+  mask_t in_order;
+  mask_t head_onehot;
+  mask_t rd_onehot;
+  mask_t wr_onehot;
+  mask_t head_taken;
+  mask_t posted_ahead;
+  mask_t clear;
+  mask_t after_head;
+  logic  has_head;
+  logic  rd_take;
+  logic  wr_take;
+  logic  rd_after_head;
+  logic  wr_after_head;
+
+  assign rd_pending = session_up_i ? pending & early_rd : '0;
+  assign wr_pending = session_up_i ? pending & early_wr : '0;
+  assign in_order = pending & ~rd_pending & ~wr_pending;
+  assign head_onehot = first_of(in_order);
+  assign rd_onehot = first_of(rd_pending);
+  assign wr_onehot = first_of(wr_pending);
+
+  // Each slot's conditions against the slots below it, so that the choices
+  // are flat terms of the masks
+  always_comb begin
+    for (int slot = 0; slot < BEAT_SLOTS; slot++) begin
+      head_taken[slot] = in_order[slot] && (in_order & lower(slot)) == '0 &&
+          !several(rd_pending & lower(slot)) && !several(wr_pending & lower(slot));
+    end
+  end
+
+  assign has_head = head_taken != '0;
+  assign posted_ahead = pending & posted & ~head_taken;
+
+  always_comb begin
+    for (int slot = 0; slot < BEAT_SLOTS; slot++) begin
+      clear[slot] = (pending & blocking & lower(slot)) == '0 &&
+          (relaxed[slot] || (posted_ahead & lower(slot)) == '0);
+      after_head[slot] = (head_taken & lower(slot)) != '0;
+    end
+  end
+
+  assign rd_take = (rd_onehot & clear) != '0;
+  assign wr_take = (wr_onehot & clear) != '0;
+  assign rd_after_head = (rd_onehot & after_head) != '0;
+  assign wr_after_head = (wr_onehot & after_head) != '0;
+
+  // Results of the chosen slots
+  slot_check_t       check;
+  slot_check_t       rd_check;
+  pos_t              head_pos;
+  pos_t              rd_pos;
+  logic        [1:0] wr_pos;
+
+  always_comb begin
+    check    = '0;
+    rd_check = '0;
+    for (int slot = 0; slot < BEAT_SLOTS; slot++) begin
+      if (head_onehot[slot]) check = check | slot_check[slot];
+      if (rd_onehot[slot]) rd_check = rd_check | slot_check[slot];
+    end
+  end
+
+  assign head_pos = position(head_onehot);
+  assign rd_pos   = position(rd_onehot);
+  assign wr_pos   = 2'(position(wr_onehot));
+
+  // ===========================================================================
+  // Header of the in-order head
   // ===========================================================================
   slot_t hdr_slot;
   hdr_common_t hdr;
@@ -348,17 +487,19 @@ module pyl_tl_rx_parser
   logic accept;
   logic p_accept;
   logic np_accept;
-  logic cpl_accept;
   logic [4:0] head_next_beat;
   logic [STAMP_W-1:0] p_count_tail;
+  logic [STAMP_W-1:0] p_count_next;
+  logic [STAMP_W-1:0] p_count_skip;
+  logic head_p_done;
 
   assign hdr_slot = cur_slots[head_pos[1:0]];
   assign hdr = hdr_common_t'(hdr_slot[$bits(hdr_common_t)-1:0]);
   assign head_len = LEN_W'(check.len) + 1'b1;
-  assign head_slots = next_pos - head_pos;
-  assign head_fits = LEN_W'(head_slots) > LEN_W'(check.len);
-  assign head_cut = has_head && !head_fits && more;
-  assign head_cont = has_head && !head_fits && !more;
+  assign head_slots = check.span;
+  assign head_fits = check.fits;
+  assign head_cut = has_head && check.cut;
+  assign head_cont = has_head && check.cont;
 
   assign is_p_wr = check.p_wr;
   assign is_p_data = check.p_data;
@@ -387,6 +528,25 @@ module pyl_tl_rx_parser
   assign bad_data = (is_p_data && !p_continues) || (is_np_data && !np_continues);
   assign malformed = check.bad || bad_data || head_cut;
 
+  // Posted writes that a relaxed completion passes, which the in-order head
+  // takes in a later cycle. Its stamp counts those that end their transaction,
+  // because only a peer that breaks the credits or the write order gets one
+  // dropped, and a relaxed stamp is never read.
+  mask_t posted_done;
+
+  mask_t passes_done;
+
+  always_comb begin
+    for (int slot = 0; slot < BEAT_SLOTS; slot++) begin
+      posted_done[slot] = posted_last[slot] && (slot_check[slot].p_wr || (p_tail_write
+          ? !open_last_q && slot_check[slot].open_match
+          : !session_end_i && slot_check[slot].p_held_match));
+    end
+    for (int slot = 0; slot < BEAT_SLOTS; slot++) begin
+      passes_done[slot] = (posted_ahead & posted_done & lower(slot)) != '0;
+    end
+  end
+
   // While the session is down no write is in progress, so a data chunk of a
   // write dropped for the session counts with it as NO_SESSION. Only the
   // counters use it, so the queue write enables keep their timing.
@@ -406,12 +566,12 @@ module pyl_tl_rx_parser
       && ((is_p && !p_head_room_i) || (is_np && !np_head_room_i));
 
   // Each class is accepted on its own terms, so the room checks of the
-  // queues stay off the completion and control paths
+  // queues stay off the completion and control paths. A completion that
+  // passes its checks in session is always taken ahead, so the in-order head
+  // never accepts one.
   assign p_accept = has_head && !malformed && session_up_i && is_p && p_head_room_i;
   assign np_accept = has_head && !malformed && session_up_i && is_np && np_head_room_i;
-  assign cpl_accept = has_head && !malformed && session_up_i && is_cpl;
-  assign accept = p_accept || np_accept || cpl_accept
-      || (has_head && !malformed && (is_init || is_credit));
+  assign accept = p_accept || np_accept || (has_head && !malformed && (is_init || is_credit));
 
   assign rx_slots_o = cur_slots;
   assign head_hdr_o = hdr_slot;
@@ -437,16 +597,15 @@ module pyl_tl_rx_parser
 
   // Beat slot of each written slot, the tail first. Only these two-bit
   // selects pass through the queue's rotation, and the slots are muxed once.
-  function automatic logic [BEAT_SLOTS-1:0][1:0] gather(pos_t from, pos_t tail_w, pos_t head_from);
+  function automatic logic [BEAT_SLOTS-1:0][1:0] gather(pos_t tail_w, pos_t head_from);
     for (int index = 0; index < BEAT_SLOTS; index++) begin
-      gather[index] = (pos_t'(index) < tail_w) ? 2'(from + pos_t'(index))
-          : 2'(head_from + pos_t'(index) - tail_w);
+      gather[index] = (pos_t'(index) < tail_w) ? 2'(index) : 2'(head_from + pos_t'(index) - tail_w);
     end
   endfunction
 
   assign p_wr_count_o    = SLOT_CNT_W'(p_tail_w + p_head_w);
   assign p_tail_count_o  = SLOT_CNT_W'(p_tail_w);
-  assign p_wr_source_o   = gather(cur_pos, p_tail_w, head_pos + 1'b1);
+  assign p_wr_source_o   = gather(p_tail_w, head_pos + 1'b1);
   assign p_tail_end_o    = open_live && open_class_q == OPEN_P && tail_end;
   assign p_tail_drop_o   = open_live && open_class_q == OPEN_P && (tail_cut || tail_abort);
   assign p_txn_drop_o    = p_txn_drop;
@@ -456,7 +615,7 @@ module pyl_tl_rx_parser
 
   assign np_wr_count_o    = SLOT_CNT_W'(np_tail_w + np_head_w);
   assign np_tail_count_o  = SLOT_CNT_W'(np_tail_w);
-  assign np_wr_source_o   = gather(cur_pos, np_tail_w, head_pos + 1'b1);
+  assign np_wr_source_o   = gather(np_tail_w, head_pos + 1'b1);
   assign np_tail_end_o    = open_live && open_class_q == OPEN_NP && tail_end;
   assign np_tail_drop_o   = open_live && open_class_q == OPEN_NP && (tail_cut || tail_abort);
   assign np_txn_drop_o    = np_txn_drop;
@@ -465,7 +624,7 @@ module pyl_tl_rx_parser
   assign np_head_txn_end_o = head_txn_end;
 
   // ===========================================================================
-  // Completion beats
+  // Read completion beats
   // ===========================================================================
   // Slots are packed into beats of four data slots behind the header. The
   // first beat of a completion of six to eight slots closes short, at the end
@@ -473,6 +632,10 @@ module pyl_tl_rx_parser
   // requester takes one beat a cycle and the last receive beat must give it
   // one beat only. A completion cut short, by an abort beat, a cut or a
   // session end, is closed with an abort beat so the requester drops it.
+  slot_t rd_hdr_slot;
+  hdr_common_t rd_hdr;
+  pos_t rd_data;
+  logic [STAMP_W-1:0] rd_stamp;
   logic cpl_open;
   logic cpl_live;
   logic cpl_cut;
@@ -500,6 +663,20 @@ module pyl_tl_rx_parser
     end
   endfunction
 
+  assign rd_hdr_slot = cur_slots[rd_pos[1:0]];
+  assign rd_hdr = hdr_common_t'(rd_hdr_slot[$bits(hdr_common_t)-1:0]);
+  assign rd_data = rd_check.fits ? pos_t'(rd_check.len) : rd_check.span - 1'b1;
+
+  // A completion counts the posted head taken with it and the posted write it
+  // passes. Only this data select sees the queue's room.
+  logic rd_behind_done;
+  logic rd_passed;
+
+  assign rd_behind_done = rd_after_head && head_p_done;
+  assign rd_passed = (rd_onehot & passes_done) != '0;
+  assign rd_stamp = (rd_behind_done && rd_passed) ? p_count_skip
+      : (rd_behind_done || rd_passed) ? p_count_next : p_count_tail;
+
   assign cpl_open = open_valid_q && !open_drop_q && open_class_q == OPEN_CPL;
   assign cpl_live = cpl_open && !killed;
   assign cpl_cut = cpl_open && (killed || tail_abort || tail_cut);
@@ -509,8 +686,8 @@ module pyl_tl_rx_parser
   assign rest_take = tail_take - fill_take;
 
   // Short first beat, closed at the header's receive beat or a later one
-  assign close_head = check.len > 4'(BEAT_SLOTS)
-      && LEN_W'(check.len) < LEN_W'(head_slots) + LEN_W'(BEAT_SLOTS);
+  assign close_head = rd_check.len > 4'(BEAT_SLOTS)
+      && LEN_W'(rd_check.len) < LEN_W'(rd_check.span) + LEN_W'(BEAT_SLOTS);
   assign close_tail = tail_cont && partial_q.sop
       && LEN_W'(partial_q.count) + open_left_q > LEN_W'(BEAT_SLOTS)
       && open_left_q <= LEN_W'(tail_slots) + LEN_W'(BEAT_SLOTS);
@@ -519,7 +696,7 @@ module pyl_tl_rx_parser
       && (fill_take == partial_room || (tail_end && rest_take == '0) || close_tail);
   assign push_rest = cpl_tail && tail_end && rest_take != '0;
   assign push_first = push_fill || cpl_cut;
-  assign push_head = cpl_accept && (head_fits || close_head);
+  assign push_head = rd_take && (rd_check.fits || close_head);
 
   always_comb begin
     fill_beat       = partial_q;
@@ -527,12 +704,12 @@ module pyl_tl_rx_parser
     fill_beat.eop   = tail_end && rest_take == '0;
     for (int lane = 0; lane < BEAT_SLOTS; lane++) begin
       if (pos_t'(lane) >= pos_t'(partial_q.count) && pos_t'(lane) < pos_t'(fill_beat.count)) begin
-        fill_beat.slots[lane] = cur_slots[2'(cur_pos+pos_t'(lane)-pos_t'(partial_q.count))];
+        fill_beat.slots[lane] = cur_slots[2'(pos_t'(lane)-pos_t'(partial_q.count))];
       end
     end
 
     rest_beat        = '0;
-    rest_beat.slots  = shift(cur_slots, 2'(cur_pos + fill_take));
+    rest_beat.slots  = shift(cur_slots, 2'(fill_take));
     rest_beat.count  = SLOT_CNT_W'(rest_take);
     rest_beat.eop    = tail_end;
 
@@ -545,22 +722,22 @@ module pyl_tl_rx_parser
     first_beat      = cpl_cut ? abort_beat : fill_beat;
 
     head_beat       = '0;
-    head_beat.hdr   = hdr_slot;
-    head_beat.slots = shift(cur_slots, 2'(head_pos + 1'b1));
-    head_beat.count = SLOT_CNT_W'(head_data);
+    head_beat.hdr   = rd_hdr_slot;
+    head_beat.slots = shift(cur_slots, 2'(rd_pos + 1'b1));
+    head_beat.count = SLOT_CNT_W'(rd_data);
     head_beat.sop   = 1'b1;
-    head_beat.eop   = head_fits;
-    head_beat.stamp = head_stamp_o;
+    head_beat.eop   = rd_check.fits;
+    head_beat.stamp = rd_stamp;
 
     partial_d       = partial_q;
     if (cpl_cut || push_fill) partial_d = '0;
     if (cpl_tail && !push_fill) partial_d = fill_beat;
     if (cpl_tail && rest_take != '0 && !tail_end) partial_d = rest_beat;
-    if (cpl_accept && !head_fits) partial_d = close_head ? '0 : head_beat;
+    if (rd_take && !rd_check.fits) partial_d = close_head ? '0 : head_beat;
   end
 
   assign push_count = 2'(push_first) + 2'(push_rest) + 2'(push_head);
-  assign cpl_pop = cpl_used_q != '0 && cpl_ready_i;
+  assign cpl_pop = cpl_used_q != '0 && rd_cpl_ready_i;
   assign cpl_used_d = cpl_used_q + (CPL_PTR_W + 1)'(push_count) - (CPL_PTR_W + 1)'(cpl_pop);
 
   always_ff @(posedge clk_i) begin
@@ -570,8 +747,37 @@ module pyl_tl_rx_parser
   end
 
   // ===========================================================================
+  // Write completion beats
+  // ===========================================================================
+  msg_beat_t wr_beat;
+  logic      wr_pop;
+  logic      wr_behind_done;
+  logic      wr_passed;
+
+  assign wr_behind_done = wr_after_head && head_p_done;
+  assign wr_passed = (wr_onehot & passes_done) != '0;
+
+  always_comb begin
+    wr_beat = '0;
+    wr_beat.hdr = cur_slots[wr_pos];
+    wr_beat.sop = 1'b1;
+    wr_beat.eop = 1'b1;
+    wr_beat.stamp = (wr_behind_done && wr_passed) ? p_count_skip
+        : (wr_behind_done || wr_passed) ? p_count_next : p_count_tail;
+  end
+
+  assign wr_pop = wr_used_q != '0 && wr_cpl_ready_i;
+  assign wr_used_d = wr_used_q + (WR_PTR_W + 1)'(wr_take) - (WR_PTR_W + 1)'(wr_pop);
+
+  always_ff @(posedge clk_i) begin
+    if (wr_take) wr_fifo_q[wr_wr_q] <= wr_beat;
+  end
+
+  // ===========================================================================
   // Next open message
   // ===========================================================================
+  // Only the beat's last start continues, and either the in-order head or
+  // the read completion taken ahead opens it
   always_comb begin
     open_valid_d = open_valid_q;
     open_class_d = open_class_q;
@@ -595,6 +801,17 @@ module pyl_tl_rx_parser
       open_tag_d   = hdr.tag;
       open_next_d  = head_next_beat;
     end
+
+    if (rd_take && rd_check.cont) begin
+      open_valid_d = 1'b1;
+      open_class_d = OPEN_CPL;
+      open_drop_d  = 1'b0;
+      open_left_d  = LEN_W'(rd_check.len) + 1'b1 - LEN_W'(rd_check.span);
+      open_write_d = 1'b0;
+      open_last_d  = rd_hdr.last;
+      open_tag_d   = rd_hdr.tag;
+      open_next_d  = 5'(rd_hdr.beat) + rd_hdr.nbeats;
+    end
   end
 
   // Writes in progress, the posted count and the stamps
@@ -613,17 +830,23 @@ module pyl_tl_rx_parser
 
   // The accept of a posted head comes late, so it picks a sum made ahead
   assign p_count_tail = tail_p_done ? p_count_q + 1'b1 : p_count_q;
-  assign p_count_d    = (p_accept && head_fits && hdr.last) ? p_count_tail + 1'b1 : p_count_tail;
+  assign p_count_next = p_count_tail + 1'b1;
+  assign p_count_skip = p_count_tail + STAMP_W'(2);
+  assign head_p_done = p_accept && head_fits && hdr.last;
+  assign p_count_d = head_p_done ? p_count_next : p_count_tail;
 
   // ===========================================================================
   // Beat hold and ready
   // ===========================================================================
-  // A beat with several starts is held and taken one start a cycle. The ready
-  // also drops while a fresh beat's completion beats might not fit, which
-  // needs more than one beat waiting for the requester.
-  assign hold_valid_d = cur_valid && more;
-  assign hold_pos_d   = next_pos;
-  assign tready_d     = !hold_valid_d && cpl_used_d <= (CPL_PTR_W + 1)'(CPL_DEPTH - CPL_PUSH_MAX);
+  // A beat is held while starts remain that this cycle did not take. The
+  // ready also drops while a fresh beat's completion beats might not fit,
+  // which needs more than one read completion beat waiting for the
+  // requester.
+  assign hold_pending_d = pending & ~head_taken & ~(rd_take ? rd_onehot : '0)
+      & ~(wr_take ? wr_onehot : '0);
+  assign hold_valid_d = hold_pending_d != '0;
+  assign tready_d = !hold_valid_d && cpl_used_d <= (CPL_PTR_W + 1)'(CPL_DEPTH - CPL_PUSH_MAX)
+      && wr_used_d <= (WR_PTR_W + 1)'(WR_DEPTH - 1);
 
   // ===========================================================================
   // Registers
@@ -634,7 +857,7 @@ module pyl_tl_rx_parser
       hold_valid_q   <= 1'b0;
       hold_start_q   <= '0;
       hold_kept_q    <= '0;
-      hold_pos_q     <= '0;
+      hold_pending_q <= '0;
       open_valid_q   <= 1'b0;
       open_class_q   <= OPEN_NONE;
       open_drop_q    <= 1'b0;
@@ -650,17 +873,20 @@ module pyl_tl_rx_parser
       cpl_wr_q       <= '0;
       cpl_rd_q       <= '0;
       cpl_used_q     <= '0;
+      wr_wr_q        <= '0;
+      wr_rd_q        <= '0;
+      wr_used_q      <= '0;
       p_received_q   <= 1'b0;
       np_received_q  <= 1'b0;
-      cpl_received_q <= 1'b0;
+      cpl_received_q <= '0;
       no_session_q   <= 1'b0;
       aborted_q      <= 1'b0;
       malformed_q    <= 1'b0;
       overdraw_q     <= 1'b0;
     end else begin
-      tready_q     <= tready_d;
-      hold_valid_q <= hold_valid_d;
-      hold_pos_q   <= hold_pos_d;
+      tready_q       <= tready_d;
+      hold_valid_q   <= hold_valid_d;
+      hold_pending_q <= hold_pending_d;
       if (fresh) begin
         hold_start_q <= cur_start;
         hold_kept_q  <= cur_kept;
@@ -680,9 +906,12 @@ module pyl_tl_rx_parser
       cpl_wr_q <= cpl_wr_q + CPL_PTR_W'(push_count);
       cpl_rd_q <= cpl_rd_q + CPL_PTR_W'(cpl_pop);
       cpl_used_q <= cpl_used_d;
+      wr_wr_q <= wr_wr_q + WR_PTR_W'(wr_take);
+      wr_rd_q <= wr_rd_q + WR_PTR_W'(wr_pop);
+      wr_used_q <= wr_used_d;
       p_received_q <= (open_live && open_class_q == OPEN_P && tail_end) || (p_accept && head_fits);
       np_received_q  <= (open_live && open_class_q == OPEN_NP && tail_end) || (np_accept && head_fits);
-      cpl_received_q <= cpl_pop && cpl_beat_o.eop && !cpl_beat_o.abort;
+      cpl_received_q <= 2'(cpl_pop && rd_cpl_beat_o.eop && !rd_cpl_beat_o.abort) + 2'(wr_pop);
       no_session_q <= killed || no_session;
       aborted_q <= open_live && tail_abort;
       malformed_q    <= (open_live && tail_cut) || (has_head && counted_malformed) || p_txn_drop
@@ -699,8 +928,10 @@ module pyl_tl_rx_parser
   // Outputs
   // ===========================================================================
   assign rx_axis_tready_o = tready_q;
-  assign cpl_valid_o = cpl_used_q != '0;
-  assign cpl_beat_o = cpl_fifo_q[cpl_rd_q];
+  assign rd_cpl_valid_o = cpl_used_q != '0;
+  assign rd_cpl_beat_o = cpl_fifo_q[cpl_rd_q];
+  assign wr_cpl_valid_o = wr_used_q != '0;
+  assign wr_cpl_beat_o = wr_fifo_q[wr_rd_q];
 
   assign init_valid_o = has_head && is_init && !check.bad && !head_cut;
   assign init_hdr_o = init_hdr_t'(hdr_slot);
@@ -709,37 +940,59 @@ module pyl_tl_rx_parser
 
   assign p_received_o = p_received_q;
   assign np_received_o = np_received_q;
-  assign cpl_received_o = {1'b0, cpl_received_q};
+  assign cpl_received_o = cpl_received_q;
   assign no_session_o = no_session_q;
   assign aborted_o = aborted_q;
   assign malformed_o = malformed_q;
   assign overdraw_o = overdraw_q;
 
-  assign busy_o = hold_valid_q || cpl_used_q != '0 || p_received_q || np_received_q
-      || cpl_received_q || no_session_q || aborted_q || malformed_q || overdraw_q;
+  assign busy_o = hold_valid_q || cpl_used_q != '0 || wr_used_q != '0 || p_received_q
+      || np_received_q || cpl_received_q != '0 || no_session_q || aborted_q || malformed_q
+      || overdraw_q;
 
   // tlast follows from the length fields, and the fields the parser does not
   // check travel on in the slots
   logic unused;
-  assign unused = ^{rx_axis_tlast_i, hdr.qos, hdr.relaxed, hdr.strb, hdr.id, hdr.mtype, hdr.len};
+  assign unused = ^{rx_axis_tlast_i, hdr.qos, hdr.relaxed, hdr.strb, hdr.id, hdr.mtype, hdr.len,
+                    rd_hdr.qos, rd_hdr.relaxed, rd_hdr.strb, rd_hdr.id, rd_hdr.mtype, rd_hdr.len};
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   `PYL_ASSERT_HANDSHAKE(a_rx_axis, rx_axis_tvalid_i, rx_axis_tready_o, {
                         rx_axis_tdata_i, rx_axis_tkeep_i, rx_axis_tuser_i, rx_axis_tlast_i})
-  `PYL_ASSERT_HANDSHAKE(a_cpl, cpl_valid_o, cpl_ready_i, cpl_beat_o)
+  `PYL_ASSERT_HANDSHAKE(a_rd_cpl, rd_cpl_valid_o, rd_cpl_ready_i, rd_cpl_beat_o)
+  `PYL_ASSERT_HANDSHAKE(a_wr_cpl, wr_cpl_valid_o, wr_cpl_ready_i, wr_cpl_beat_o)
   `PYL_ASSERT(a_cpl_no_overflow, cpl_used_q <= (CPL_PTR_W + 1)'(CPL_DEPTH))
+  `PYL_ASSERT(a_wr_no_overflow, wr_used_q <= (WR_PTR_W + 1)'(WR_DEPTH))
   `PYL_ASSERT(a_hold_no_fresh, hold_valid_q |-> !tready_q)
-  `PYL_ASSERT(a_cpl_ready_high, cpl_valid_o |-> cpl_ready_i)
-  `PYL_ASSERT(a_one_class_head, $onehot0({p_head_push_o, np_head_push_o, push_head, init_valid_o,
+  `PYL_ASSERT(a_rd_cpl_ready_high, rd_cpl_valid_o |-> rd_cpl_ready_i)
+  `PYL_ASSERT(a_wr_cpl_ready_high, wr_cpl_valid_o |-> wr_cpl_ready_i)
+  `PYL_ASSERT(a_one_class_head, $onehot0({p_head_push_o, np_head_push_o, init_valid_o,
                                           credit_valid_o}))
-  `PYL_ASSERT_KNOWN(a_known, {rx_axis_tready_o, cpl_valid_o, busy_o})
+  `PYL_ASSERT(a_one_head_each, $onehot0(head_taken) && $onehot0(rd_onehot) && $onehot0(wr_onehot))
+  `PYL_ASSERT(
+      a_heads_apart,
+      (head_taken & rd_onehot) == '0 && (head_taken & wr_onehot) == '0 && (rd_onehot & wr_onehot) == '0)
+  `PYL_ASSERT(a_head_no_cpl, has_head && is_cpl |-> malformed || !session_up_i)
+  `PYL_ASSERT(a_head_first, has_head |-> head_taken == head_onehot)
+  `PYL_ASSERT(a_head_behind_rd, has_head && (rd_onehot & (head_onehot - 1'b1)) != '0 |-> rd_take)
+  `PYL_ASSERT(a_head_behind_wr, has_head && (wr_onehot & (head_onehot - 1'b1)) != '0 |-> wr_take)
+  `PYL_ASSERT(a_taken_pending, ((head_taken | rd_onehot | wr_onehot) & ~pending) == '0)
+  `PYL_ASSERT(a_first_start_taken, pending != '0 |-> has_head || rd_take || wr_take)
+  `PYL_ASSERT(a_tail_fresh, tail_end || tail_cont || tail_cut || tail_abort || cpl_tail |-> fresh)
+  `PYL_ASSERT(a_hold_open_cpl, hold_valid_q && open_valid_q |-> open_class_q == OPEN_CPL)
+  `PYL_ASSERT(a_one_open, !(head_cont && rd_take && rd_check.cont))
+  `PYL_ASSERT(a_hold_one_push, !fresh |-> push_count <= 2'd1)
+  `PYL_ASSERT_KNOWN(a_known, {rx_axis_tready_o, rd_cpl_valid_o, wr_cpl_valid_o, busy_o})
   `PYL_ASSERT(a_partial_short, partial_q.count < SLOT_CNT_W'(BEAT_SLOTS))
   `PYL_ASSERT(
       a_cpl_count,
-      cpl_valid_o |-> cpl_beat_o.count <= SLOT_CNT_W'(BEAT_SLOTS) && (cpl_beat_o.sop || cpl_beat_o.count != '0))
-  `PYL_ASSERT(a_cpl_abort_eop, cpl_valid_o && cpl_beat_o.abort |-> cpl_beat_o.eop)
+      rd_cpl_valid_o |-> rd_cpl_beat_o.count <= SLOT_CNT_W'(BEAT_SLOTS) && (rd_cpl_beat_o.sop || rd_cpl_beat_o.count != '0))
+  `PYL_ASSERT(a_cpl_abort_eop, rd_cpl_valid_o && rd_cpl_beat_o.abort |-> rd_cpl_beat_o.eop)
+  `PYL_ASSERT(
+      a_wr_cpl_beat,
+      wr_cpl_valid_o |-> wr_cpl_beat_o.sop && wr_cpl_beat_o.eop && wr_cpl_beat_o.count == '0 && !wr_cpl_beat_o.abort)
   `PYL_ASSERT(
       a_short_cpl_one_close,
       push_rest && partial_q.sop |-> LEN_W'(partial_q.count) + open_left_q > LEN_W'(2 * BEAT_SLOTS))
@@ -749,5 +1002,10 @@ module pyl_tl_rx_parser
   `PYL_COVER(c_tail_and_head, push_first && push_head)
   `PYL_COVER(c_four_starts, fresh && rx_axis_tuser_i[BEAT_SLOTS-1:0] == '1)
   `PYL_COVER(c_cut, tail_cut)
+  `PYL_COVER(c_rd_and_wr, push_head && wr_take)
+  `PYL_COVER(c_rd_behind_head, rd_take && rd_after_head)
+  `PYL_COVER(c_wr_behind_posted, wr_take && wr_after_head && is_p && p_accept)
+  `PYL_COVER(c_early_open_in_hold, hold_valid_q && open_valid_q)
+  `PYL_COVER(c_relaxed_passes_posted, (rd_take && rd_passed) || (wr_take && wr_passed))
 
 endmodule

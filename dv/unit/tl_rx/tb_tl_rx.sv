@@ -38,8 +38,10 @@ module tb_tl_rx;
   logic tready;
   logic link_up;
   logic enable;
-  logic cpl_valid, cpl_ready;
-  msg_beat_t cpl_beat;
+  logic rd_cpl_valid, rd_cpl_ready;
+  msg_beat_t rd_cpl_beat;
+  logic wr_cpl_valid, wr_cpl_ready;
+  msg_beat_t wr_cpl_beat;
   logic p_valid, p_ready;
   msg_beat_t p_beat;
   logic np_valid, np_ready;
@@ -88,9 +90,12 @@ module tb_tl_rx;
       .rx_axis_tready_o  (tready),
       .link_up_i         (link_up),
       .enable_i          (enable),
-      .cpl_valid_o       (cpl_valid),
-      .cpl_ready_i       (cpl_ready),
-      .cpl_beat_o        (cpl_beat),
+      .rd_cpl_valid_o    (rd_cpl_valid),
+      .rd_cpl_ready_i    (rd_cpl_ready),
+      .rd_cpl_beat_o     (rd_cpl_beat),
+      .wr_cpl_valid_o    (wr_cpl_valid),
+      .wr_cpl_ready_i    (wr_cpl_ready),
+      .wr_cpl_beat_o     (wr_cpl_beat),
       .p_valid_o         (p_valid),
       .p_ready_i         (p_ready),
       .p_beat_o          (p_beat),
@@ -190,9 +195,11 @@ module tb_tl_rx;
   bit           model_session;
   msg_t         exp_p[$];
   msg_t         exp_np[$];
-  msg_t         exp_cpl[$];
+  msg_t         exp_rd[$];
+  msg_t         exp_wr[$];
   msg_t         pend[2][$];
   int           exp_malformed, exp_aborted, exp_no_session, exp_credit;
+  bit           model_posted[MAX_MSGS];  // taken as a posted message
   int           last_credit_value[4];
 
   function automatic bit is_write(input logic [3:0] mtype);
@@ -280,8 +287,12 @@ module tb_tl_rx;
     end
 
     msg.stamp = model_p_count;
-    if (mtype inside {MSG_CPL_WR, MSG_CPL_RD}) begin
-      exp_cpl.push_back(msg);
+    if (mtype == MSG_CPL_RD) begin
+      exp_rd.push_back(msg);
+      return;
+    end
+    if (mtype == MSG_CPL_WR) begin
+      exp_wr.push_back(msg);
       return;
     end
 
@@ -291,6 +302,7 @@ module tb_tl_rx;
     held[2*klass]++;
     held[2*klass+1] += msg.nslots - 1;
     pend[klass].push_back(msg);
+    model_posted[msg.id] = klass == 0;
     if (is_write(mtype)) begin
       model_write[klass] = '{valid: !last, tag: tag, next_beat: beat + nbeats};
     end
@@ -345,6 +357,9 @@ module tb_tl_rx;
   int           starts_in_beat;
   int           slot_ids[4];
   bit           slot_last[4];
+  bit           slot_first[4];
+  int           ahead_ids[MAX_MSGS][$];  // messages ahead of a header in its last beat
+  int           starts_ahead[MAX_MSGS];
   int           beat_slots;
   longint       accept_slots;
   longint       accept_first;
@@ -392,6 +407,7 @@ module tb_tl_rx;
       tlast = item.last;
       slot_ids[beat_slots] = item.id;
       slot_last[beat_slots] = item.last;
+      slot_first[beat_slots] = item.first;
       beat_slots++;
       if (item.cut) begin
         abort_next = 1'b1;
@@ -417,6 +433,28 @@ module tb_tl_rx;
         for (int slot = 0; slot < beat_slots; slot++) begin
           if (slot_last[slot]) accepted_at[slot_ids[slot]] = longint'(cycle);
         end
+
+        // Messages and starts ahead of each header whose message ends in
+        // this beat. A message that continues is a tail in its last beat.
+        for (int slot = 0; slot < beat_slots; slot++) begin
+          int id;
+          bit ends;
+          id = slot_ids[slot];
+          if (!slot_first[slot]) continue;
+          ends = 1'b0;
+          for (int later = slot; later < beat_slots; later++) begin
+            if (slot_ids[later] == id && slot_last[later]) ends = 1'b1;
+          end
+          ahead_ids[id].delete();
+          starts_ahead[id] = 0;
+          for (int earlier = 0; earlier < slot && ends; earlier++) begin
+            if (slot_first[earlier]) starts_ahead[id]++;
+            if (slot_ids[earlier] != id && (earlier == 0 || slot_ids[earlier] != slot_ids[earlier-1]))
+            begin
+              ahead_ids[id].push_back(slot_ids[earlier]);
+            end
+          end
+        end
         beat_pending = 1'b0;
       end
       @(negedge clk);
@@ -427,11 +465,11 @@ module tb_tl_rx;
   // ===========================================================================
   // Completer, requester and transmitter models
   // ===========================================================================
-  slot_t  p_slots[$], np_slots[$], cpl_slots[$];
-  logic [15:0] p_stamp, np_stamp, cpl_stamp;
+  slot_t  p_slots[$], np_slots[$], rd_slots[$], wr_slots[$];
+  logic [15:0] p_stamp, np_stamp, rd_stamp, wr_stamp;
   int     delivered_p, delivered_np, delivered_cpl;
   int     freed_count[4];
-  bit     np_in_msg, p_in_msg, cpl_in_msg;
+  bit     np_in_msg, p_in_msg, rd_in_msg, wr_in_msg;
   longint latency_min, latency_max;
   int     latency_runs;
   int     init_requests;
@@ -451,7 +489,8 @@ module tb_tl_rx;
   initial begin
     p_ready = 1'b0;
     np_ready = 1'b0;
-    cpl_ready = 1'b1;
+    rd_cpl_ready = 1'b1;
+    wr_cpl_ready = 1'b1;
     init_sent = 1'b0;
     sent_countdown = -1;
     forever begin
@@ -502,7 +541,7 @@ module tb_tl_rx;
     // Every beat but the last carries four slots behind the header, except
     // the first beat of a completion of 6 to 8 slots, which can end where the
     // rest of the completion fits in one beat
-    if (!beat.eop && beat.count != 4 && !(klass == "CPL" && beat.sop
+    if (!beat.eop && beat.count != 4 && !(klass == "CPL_RD" && beat.sop
         && int'(beat.hdr[3:0]) inside {[5 : 7]} && int'(beat.hdr[3:0]) - int'(beat.count) <= 4))
     begin
       fail($sformatf("%s beat of %0d slots before the end of its message", klass, beat.count));
@@ -521,11 +560,15 @@ module tb_tl_rx;
       if (beat.eop) held[index]--;
       held[index+1] -= int'(beat.count);
     end
-    if (klass == "CPL") cpl_beats_out++;
+    if (klass == "CPL_RD") cpl_beats_out++;
+    if (klass == "CPL_WR" && !(beat.sop && beat.eop && beat.count == 0)) begin
+      fail($sformatf("write completion beat with sop %0b eop %0b count %0d", beat.sop, beat.eop,
+                     beat.count));
+    end
     in_msg = !beat.eop;
     if (beat.eop) begin
       if (beat.abort) begin
-        if (klass != "CPL") fail($sformatf("abort on the %s stream", klass));
+        if (klass != "CPL_RD") fail($sformatf("abort on the %s stream", klass));
       end else begin
         check_msg(klass, exp_q, got, stamp, stamped);
         delivered++;
@@ -563,9 +606,13 @@ module tb_tl_rx;
       if (np_valid && np_ready) begin
         take_beat("NP", np_beat, np_slots, np_in_msg, exp_np, 1'b1, np_stamp, delivered_np, 1'b1);
       end
-      if (cpl_valid && cpl_ready) begin
-        take_beat("CPL", cpl_beat, cpl_slots, cpl_in_msg, exp_cpl, 1'b1, cpl_stamp, delivered_cpl,
-                  1'b0);
+      if (rd_cpl_valid && rd_cpl_ready) begin
+        take_beat("CPL_RD", rd_cpl_beat, rd_slots, rd_in_msg, exp_rd, 1'b1, rd_stamp,
+                  delivered_cpl, 1'b0);
+      end
+      if (wr_cpl_valid && wr_cpl_ready) begin
+        take_beat("CPL_WR", wr_cpl_beat, wr_slots, wr_in_msg, exp_wr, 1'b1, wr_stamp,
+                  delivered_cpl, 1'b0);
       end
 
       // CTRL.ENABLE set starts the quiet time again from the next cycle
@@ -604,16 +651,18 @@ module tb_tl_rx;
       // Ready low only while a beat with several starts is taken, or while
       // completion beats wait for the requester
       if (longint'(cycle) > release_cycle + 1 && !tready && longint'(cycle) > multi_until
-          && (strict_ready || !cpl_valid)) begin
+          && (strict_ready || !(rd_cpl_valid || wr_cpl_valid))) begin
         fail("rx_axis_tready low without several starts in the beat");
       end
     end else if (cycle > 1) begin
-      if (tready || p_valid || np_valid || cpl_valid || init_send || session_up) begin
+      if (tready || p_valid || np_valid || rd_cpl_valid || wr_cpl_valid || init_send || session_up)
+      begin
         fail("valid or ready high in reset");
       end
       p_in_msg = 1'b0;
       np_in_msg = 1'b0;
-      cpl_in_msg = 1'b0;
+      rd_in_msg = 1'b0;
+      wr_in_msg = 1'b0;
     end
   end
 
@@ -674,6 +723,9 @@ module tb_tl_rx;
         && credit_used[index+1] + msg.nslots - 1 - credit_freed[index+1] <= grant_of(index + 1);
   endfunction
 
+  logic [3:0] msg_type[MAX_MSGS];
+  bit         msg_relaxed[MAX_MSGS];
+
   task automatic send(ref msg_t msg, input bit respect_credit);
     if (debug) begin
       $display("MSG %0d type %h len %0d cut %0d tag %0d beat %0d nbeats %0d last %0b hdr %h", msg.id,
@@ -683,6 +735,9 @@ module tb_tl_rx;
     if (respect_credit) begin
       while (!has_credit(msg)) @(posedge clk);
     end
+    msg_type[msg.id] = msg.slots[0][7:4];
+    msg_relaxed[msg.id] = msg.slots[0][43];
+    model_posted[msg.id] = 1'b0;
     model_take(msg);
     push_msg(msg);
     while (stream_q.size() > 48) @(posedge clk);
@@ -928,7 +983,8 @@ module tb_tl_rx;
     held = '{default: 0};
     exp_p.delete();
     exp_np.delete();
-    exp_cpl.delete();
+    exp_rd.delete();
+    exp_wr.delete();
     pend[0].delete();
     pend[1].delete();
     model_write[0].valid = 1'b0;
@@ -941,7 +997,8 @@ module tb_tl_rx;
     wait_quiet();
     if (exp_p.size() != 0) fail($sformatf("%0d P messages not delivered", exp_p.size()));
     if (exp_np.size() != 0) fail($sformatf("%0d NP messages not delivered", exp_np.size()));
-    if (exp_cpl.size() != 0) fail($sformatf("%0d completions not delivered", exp_cpl.size()));
+    if (exp_rd.size() != 0) fail($sformatf("%0d read completions not delivered", exp_rd.size()));
+    if (exp_wr.size() != 0) fail($sformatf("%0d write completions not delivered", exp_wr.size()));
     if (count_overdraw != 0) fail($sformatf("%0d overdraws with credits respected", count_overdraw));
     if (freed_exact && (12'(freed_count[0]) != own_freed.p_hdr
         || 12'(freed_count[1]) != own_freed.p_data || 12'(freed_count[2]) != own_freed.np_hdr
@@ -978,6 +1035,10 @@ module tb_tl_rx;
       end
       if (count_no_session != exp_no_session) begin
         fail($sformatf("NO_SESSION %0d, expected %0d", count_no_session, exp_no_session));
+      end
+      if (count_cpl_received != delivered_cpl) begin
+        fail($sformatf("CPL_RECEIVED %0d, %0d completions passed", count_cpl_received,
+                       delivered_cpl));
       end
     end else begin
       // Two drops in one cycle count once
@@ -1873,6 +1934,259 @@ module tb_tl_rx;
   endtask
 
   // ===========================================================================
+  // Completions packed with other starts
+  // ===========================================================================
+  // Of the four cycles from a completion's last slot at rx_axis to its first
+  // RVALID or BVALID the requester takes three, so the completion must be on
+  // its stream in the cycle after the beat holding that slot is taken. Two
+  // waits are exempt: behind a completion of the same stream in that beat it
+  // waits a cycle for each, and when not relaxed, behind a posted write in
+  // that beat it waits for the write's BRESP anyway, so it is only held to
+  // one cycle per start ahead of it.
+  int cpl_exact, cpl_same, cpl_posted;
+
+  function automatic bit is_cpl_type(input logic [3:0] mtype);
+    return mtype inside {MSG_CPL_RD, MSG_CPL_WR};
+  endfunction
+
+  task automatic check_cpl_timing(input int first_id, input int last_id, input string what);
+    for (int id = first_id; id <= last_id; id++) begin
+      longint latency;
+      int same;
+      bit posted;
+      if (!is_cpl_type(msg_type[id]) || delivered_at[id] < 0) continue;
+      same = 0;
+      posted = 1'b0;
+      for (int index = 0; index < ahead_ids[id].size(); index++) begin
+        int other;
+        other = ahead_ids[id][index];
+        if (msg_type[other] == msg_type[id] && delivered_at[other] >= 0) same++;
+        if (model_posted[other] && !msg_relaxed[id]) posted = 1'b1;
+      end
+      latency = delivered_at[id] - accepted_at[id];
+      if (posted) begin
+        cpl_posted++;
+        if (latency < 1 || latency > 1 + starts_ahead[id]) begin
+          fail($sformatf("%s: type %h message %0d behind a posted write, %0d starts ahead: %0d cycles from its beat",
+                         what, msg_type[id], id, starts_ahead[id], latency));
+        end
+      end else if (same != 0) begin
+        cpl_same++;
+        if (latency < 1 || latency > 1 + same) begin
+          fail($sformatf("%s: type %h message %0d behind %0d of its stream: %0d cycles from its beat, limit %0d",
+                         what, msg_type[id], id, same, latency, 1 + same));
+        end
+      end else begin
+        cpl_exact++;
+        if (latency != 1) begin
+          fail($sformatf("%s: type %h message %0d, %0d starts ahead in its beat: %0d cycles from its beat, limit 1",
+                         what, msg_type[id], id, starts_ahead[id], latency));
+        end
+      end
+    end
+  endtask
+
+  function automatic msg_t shape_cpl_rd(input int data, input bit relaxed);
+    msg_t msg;
+    msg = new_msg(MSG_CPL_RD, 1 + data);
+    msg.slots[0] = make_hdr(MSG_CPL_RD, 1 + data, rnd(0, 63), 0, data, 1'b1, 3'd4, 2'd1);
+    msg.slots[0][43] = relaxed;
+    fill_data(msg);
+    return msg;
+  endfunction
+
+  function automatic msg_t shape_cpl_wr(input bit relaxed);
+    msg_t msg;
+    msg = new_msg(MSG_CPL_WR, 1);
+    msg.slots[0] = make_hdr(MSG_CPL_WR, 1, rnd(0, 63), 0, 0, 1'b1, 3'd0, 2'd0);
+    msg.slots[0][43] = relaxed;
+    return msg;
+  endfunction
+
+  function automatic msg_t shape_single(input logic [3:0] mtype);
+    msg_t msg;
+    msg = new_msg(mtype, 1);
+    msg.slots[0] = make_hdr(mtype, 1, rnd(0, 63), 0, 0, 1'b0, 3'd2, 2'd1);
+    return msg;
+  endfunction
+
+  // One-chunk posted write that ends its transaction
+  function automatic msg_t shape_p_wr(input int data);
+    msg_t msg;
+    msg = new_msg(MSG_P_WR, 1 + data);
+    msg.slots[0] = make_hdr(MSG_P_WR, 1 + data, 0, 0, data, 1'b1, 3'd4, 2'd1);
+    msg.slots[0][42] = 1'b0;
+    fill_data(msg);
+    return msg;
+  endfunction
+
+  msg_t shape_q[$];
+
+  // Sends the shape's messages into one full beat (or several) from an idle
+  // stream, then checks each completion's cycle
+  task automatic run_shape(input string what);
+    int first_id;
+    int last_id;
+    wait_quiet();
+    first_id = shape_q[0].id;
+    last_id = shape_q[0].id;
+    foreach (shape_q[index]) begin
+      msg_t msg;
+      msg = shape_q[index];
+      if (msg.id < first_id) first_id = msg.id;
+      if (msg.id > last_id) last_id = msg.id;
+      send(msg, 1'b1);
+    end
+    wait_quiet();
+    check_cpl_timing(first_id, last_id, what);
+    shape_q.delete();
+  endtask
+
+  // The shapes of a read and a write completion in one beat, and two of one
+  // stream in a beat
+  task automatic test_cpl_pairs();
+    p_ready_pct = 100;
+    np_ready_pct = 100;
+    idle_pct = 0;
+    full_beat_pct = 100;
+    bring_up();
+    for (int round = 0; round < 4; round++) begin
+      bit relaxed;
+      relaxed = round[0];
+      shape_q = '{shape_cpl_rd(3, relaxed), shape_cpl_wr(relaxed)};
+      run_shape("[CPL_RD header, d0, d1, d2] [CPL_WR]");
+      shape_q = '{shape_cpl_rd(2, relaxed), shape_cpl_wr(relaxed)};
+      run_shape("[CPL_RD header, d0, d1, CPL_WR]");
+      shape_q = '{shape_cpl_wr(relaxed), shape_cpl_rd(2, relaxed)};
+      run_shape("[CPL_WR, CPL_RD header, d0, d1]");
+      shape_q = '{shape_cpl_rd(1, relaxed), shape_cpl_wr(relaxed)};
+      run_shape("[CPL_RD header, d0, CPL_WR]");
+      shape_q = '{shape_cpl_wr(relaxed), shape_cpl_rd(1, relaxed), shape_cpl_wr(relaxed)};
+      run_shape("[CPL_WR, CPL_RD header, d0, CPL_WR]");
+      shape_q = '{shape_cpl_wr(relaxed), shape_cpl_wr(relaxed)};
+      run_shape("[CPL_WR, CPL_WR]");
+      shape_q = '{shape_cpl_wr(relaxed), shape_cpl_wr(relaxed), shape_cpl_wr(relaxed),
+                  shape_cpl_wr(relaxed)};
+      run_shape("[CPL_WR, CPL_WR, CPL_WR, CPL_WR]");
+      shape_q = '{shape_cpl_rd(1, relaxed), shape_cpl_rd(1, relaxed)};
+      run_shape("[CPL_RD header, d0, CPL_RD header, d0]");
+
+      // A read completion that continues into the next beat behind another
+      shape_q = '{shape_cpl_wr(relaxed), shape_cpl_rd(4, relaxed), shape_cpl_wr(relaxed)};
+      run_shape("[CPL_WR, CPL_RD header, d0, d1] [d2, d3, CPL_WR]");
+      shape_q = '{shape_cpl_rd(1, relaxed), shape_cpl_rd(6, relaxed), shape_cpl_wr(relaxed)};
+      run_shape("[CPL_RD header, d0, CPL_RD header, d0] [d1 to d4] [d5, CPL_WR]");
+    end
+    final_checks(1'b1);
+    $display("MEASURE %s %0d completions on time, %0d behind their own stream", test_name,
+             cpl_exact, cpl_same);
+    if (cpl_exact == 0 || cpl_same == 0) fail("a kind of case was not built");
+  endtask
+
+  // Completions behind a read request, a credit update, malformed starts and
+  // posted writes, relaxed or not
+  task automatic test_cpl_behind();
+    msg_t msg;
+    p_ready_pct = 100;
+    np_ready_pct = 100;
+    idle_pct = 0;
+    full_beat_pct = 100;
+    bring_up();
+    for (int round = 0; round < 4; round++) begin
+      bit relaxed;
+      relaxed = round[0];
+      shape_q = '{shape_single(MSG_NP_RD), shape_cpl_wr(relaxed)};
+      run_shape("[NP_RD, CPL_WR]");
+      shape_q = '{shape_single(MSG_NP_RD), shape_cpl_rd(2, relaxed)};
+      run_shape("[NP_RD, CPL_RD header, d0, d1]");
+      shape_q = '{shape_single(MSG_CREDIT), shape_cpl_rd(1, relaxed), shape_cpl_wr(relaxed)};
+      run_shape("[CREDIT, CPL_RD header, d0, CPL_WR]");
+      shape_q = '{shape_single(MSG_CREDIT), shape_single(MSG_NP_RD), shape_single(MSG_NP_RD),
+                  shape_cpl_wr(relaxed)};
+      run_shape("[CREDIT, NP_RD, NP_RD, CPL_WR]");
+
+      // Malformed starts: an unknown type, a read with BURST 3, a posted
+      // write cut by the next start
+      msg = shape_single(MSG_NP_RD);
+      msg.slots[0][7:4] = 4'h2;
+      shape_q = '{msg, shape_cpl_rd(2, relaxed)};
+      run_shape("[unknown type, CPL_RD header, d0, d1]");
+      msg = shape_single(MSG_NP_RD);
+      msg.slots[0][56:55] = 2'd3;
+      shape_q = '{shape_single(MSG_NP_RD), msg, shape_cpl_wr(relaxed)};
+      run_shape("[NP_RD, NP_RD with BURST 3, CPL_WR]");
+      msg = shape_p_wr(2);
+      msg.trunc = 1;
+      shape_q = '{msg, shape_cpl_rd(1, relaxed)};
+      run_shape("[P_WR header cut, CPL_RD header, d0]");
+      msg = shape_p_wr(2);
+      msg.trunc = 2;
+      shape_q = '{shape_single(MSG_NP_RD), msg, shape_cpl_wr(relaxed)};
+      run_shape("[NP_RD, P_WR header and d0 cut, CPL_WR]");
+
+      // Posted writes ahead, first in the beat and behind another start
+      shape_q = '{shape_p_wr(1), shape_cpl_wr(relaxed)};
+      run_shape("[P_WR header, d0, CPL_WR]");
+      shape_q = '{shape_p_wr(1), shape_cpl_rd(1, relaxed)};
+      run_shape("[P_WR header, d0, CPL_RD header, d0]");
+      shape_q = '{shape_single(MSG_NP_RD), shape_p_wr(1), shape_cpl_wr(relaxed)};
+      run_shape("[NP_RD, P_WR header, d0, CPL_WR]");
+      shape_q = '{shape_single(MSG_CREDIT), shape_p_wr(1), shape_cpl_wr(relaxed),
+                  shape_cpl_rd(3, relaxed)};
+      run_shape("[CREDIT, P_WR header, d0, CPL_WR] [CPL_RD header, d0, d1, d2]");
+      shape_q = '{shape_cpl_wr(relaxed), shape_p_wr(1), shape_cpl_wr(relaxed)};
+      run_shape("[CPL_WR, P_WR header, d0, CPL_WR]");
+    end
+
+    // A peer restart ends the session for the completion behind its init
+    wait_quiet();
+    send_init(1'b0);
+    model_session_end();
+    msg = shape_cpl_wr(1'b1);
+    send(msg, 1'b0);
+    wait_quiet();
+    if (count_end != 1) fail("no session end on the peer's restart");
+    if (delivered_at[msg.id] >= 0) fail("completion behind a restarting init passed");
+    expect_init(1'b1, 40);
+    expect_state(1'b1, 1'b1, 1'b1);
+    model_session = 1'b1;
+    shape_q = '{shape_single(MSG_CREDIT), shape_cpl_wr(1'b0)};
+    run_shape("[CREDIT, CPL_WR] after a peer restart");
+    final_checks(1'b1);
+    $display("MEASURE %s %0d completions on time, %0d behind their own stream, %0d behind a posted write",
+             test_name, cpl_exact, cpl_same, cpl_posted);
+    if (cpl_exact == 0 || cpl_posted == 0) fail("a kind of case was not built");
+  endtask
+
+  // Random packings of short legal messages, many starts to a beat
+  task automatic test_cpl_packed();
+    int first_id;
+    p_ready_pct = 100;
+    np_ready_pct = 100;
+    idle_pct = 0;
+    bring_up();
+    first_id = next_id;
+    for (int index = 0; index < n_msgs; index++) begin
+      msg_t msg;
+      int pick;
+      pick = rnd(1, 100);
+      if (pick <= 30) msg = shape_cpl_wr(rnd(0, 3) == 0);
+      else if (pick <= 55) msg = shape_cpl_rd(rnd(1, 3), rnd(0, 3) == 0);
+      else if (pick <= 62) msg = shape_cpl_rd(rnd(4, 8), rnd(0, 3) == 0);
+      else if (pick <= 72 && open_write[1] == 0) msg = shape_single(MSG_NP_RD);
+      else if (pick <= 77) msg = shape_single(MSG_CREDIT);
+      else if (pick <= 87 && open_write[0] == 0) msg = shape_p_wr(rnd(1, 3));
+      else msg = write_chunk(rnd(0, 1));
+      send(msg, 1'b1);
+    end
+    final_checks(1'b1);
+    check_cpl_timing(first_id, next_id - 1, "random packing");
+    $display("MEASURE %s %0d completions on time, %0d behind their own stream, %0d behind a posted write",
+             test_name, cpl_exact, cpl_same, cpl_posted);
+    if (cpl_exact == 0 || cpl_same == 0 || cpl_posted == 0) fail("a kind of case was not built");
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -1922,6 +2236,9 @@ module tb_tl_rx;
     else if (test_name == "rx_down_data") test_down_data();
     else if (test_name == "rx_shape_latency") test_shape_latency(1'b0);
     else if (test_name == "rx_shape_latency_packed") test_shape_latency(1'b1);
+    else if (test_name == "rx_cpl_pairs") test_cpl_pairs();
+    else if (test_name == "rx_cpl_behind") test_cpl_behind();
+    else if (test_name == "rx_cpl_packed" || test_name == "rx_cpl_packed_2") test_cpl_packed();
     else fail("unknown test");
 
     if (errors == 0) $display("PASS %s", test_name);
