@@ -671,9 +671,9 @@ The review also listed points on which the specification gives no rule that
 verification needs: the event of setting ``CTRL.ENABLE`` and an init received
 while disabled, whether the session counts as up between the peer's init and
 the answer, the update bound for credit freed while the session is down, the
-largest grant, whether dropped messages free credit, which unsent chunks of a
-split posted burst are kept, the choice for a burst with no tag at a session
-end, the event that the completion-timer bound measures, the unit of
-``P_LOST``, a credit update queued at a session end, and the far read latency
-under which the read throughput is measured. They are listed in the known
-issues until the specification settles them.
+largest grant, which unsent chunks of a split posted burst are kept, the
+choice for a burst with no tag at a session end, the event that the
+completion-timer bound measures, the unit of ``P_LOST``, a credit update
+queued at a session end, and the far read latency under which the read
+throughput is measured. They are listed in the known issues until the
+specification settles them.

@@ -602,7 +602,18 @@ same credits whether it takes the answer or ignores it.
 
 Credits are freed when the completer takes a message out of a receive queue:
 the header credit with the message's last slot, and each data credit with its
-slot. A credit update is queued at once when the freed and not yet reported
+slot.
+
+A P or NP message that the receiver drops while the session is up (sections
+4.4 and 9) frees, when it is dropped, the one header credit and ``LEN`` data
+credits that its sender used for it, however much of it had arrived. A message
+that found no room in its queue (a credit overdraw, section 7.3) frees none,
+and neither does a message whose type is not in section 4.2. Messages dropped
+outside a session free nothing, and the room of work dropped at a session end
+returns through the grant of the next init and the counts that follow it
+(sections 6.1 and 8.3).
+
+A credit update is queued at once when the freed and not yet reported
 credits of any kind reach a quarter of that kind's capacity, and otherwise
 ``CREDIT_BOUND`` (16) cycles after the first freeing not yet reported. A
 queued update is the next message to start at ``tx_axis`` (section 7.2). An

@@ -723,10 +723,6 @@ Each open issue is listed below with its reason. The list is kept equal to
        writes queued after it arrive in the next session, so a flag can land
        without its data (design-review row T14). ``P_LOST`` therefore counts
        data loss, and software must treat it so
-   * - Credits of dropped messages
-     - A write that a new request of its class ends (section 4.4 of the layer's
-       specification) is dropped after it entered the receive queue, and its
-       credits do not come back to the peer in that session
    * - Stamp range
      - An NP or CPL entry that waits while 2^15 or more posted messages
        start, about 100 us of small posted writes behind an NP write held

@@ -62,6 +62,8 @@ module pyl_tl_rx
 
   `include "pyl_assert.svh"
 
+  localparam int unsigned LEN_W = 5;
+
   // ===========================================================================
   // Nets
   // ===========================================================================
@@ -81,6 +83,8 @@ module pyl_tl_rx
   logic        [CAP_DATA_W-1:0]      p_free_data;
   logic                              p_empty;
   logic                              p_busy;
+  logic                              p_drop_hdr;
+  logic        [     LEN_W-1:0]      p_drop_data;
 
   logic        [SLOT_CNT_W-1:0]      np_wr_count;
   logic        [SLOT_CNT_W-1:0]      np_tail_count;
@@ -98,6 +102,8 @@ module pyl_tl_rx
   logic        [CAP_DATA_W-1:0]      np_free_data;
   logic                              np_empty;
   logic                              np_busy;
+  logic                              np_drop_hdr;
+  logic        [     LEN_W-1:0]      np_drop_data;
 
   slot_t       [BEAT_SLOTS-1:0]      rx_slots;
   slot_t                             head_hdr;
@@ -149,6 +155,10 @@ module pyl_tl_rx
       .np_head_end_o    (np_head_end),
       .np_head_txn_end_o(np_head_txn_end),
       .np_head_room_i   (np_head_room),
+      .p_drop_hdr_o     (p_drop_hdr),
+      .p_drop_data_o    (p_drop_data),
+      .np_drop_hdr_o    (np_drop_hdr),
+      .np_drop_data_o   (np_drop_data),
       .rx_slots_o       (rx_slots),
       .head_hdr_o       (head_hdr),
       .head_len_m1_o    (head_len_m1),
@@ -197,6 +207,8 @@ module pyl_tl_rx
       .head_stamp_i  (head_stamp),
       .head_room_o   (p_head_room),
       .session_end_i (session_end),
+      .drop_hdr_i    (p_drop_hdr),
+      .drop_data_i   (p_drop_data),
       .valid_o       (p_valid_o),
       .ready_i       (p_ready_i),
       .beat_o        (p_beat_o),
@@ -232,6 +244,8 @@ module pyl_tl_rx
       .head_stamp_i  (head_stamp),
       .head_room_o   (np_head_room),
       .session_end_i (session_end),
+      .drop_hdr_i    (np_drop_hdr),
+      .drop_data_i   (np_drop_data),
       .valid_o       (np_valid_o),
       .ready_i       (np_ready_i),
       .beat_o        (np_beat_o),
@@ -242,6 +256,11 @@ module pyl_tl_rx
       .empty_o       (np_empty),
       .busy_o        (np_busy)
   );
+
+  // Frees of dropped requests pass a cycle between the parser and the queues
+  logic drop_busy;
+
+  assign drop_busy = p_drop_hdr || p_drop_data != '0 || np_drop_hdr || np_drop_data != '0;
 
   // ===========================================================================
   // Session
@@ -291,7 +310,7 @@ module pyl_tl_rx
   assign events_o.session_start = session_start;
   assign events_o.session_end   = session_end;
 
-  assign busy_o                 = parser_busy || p_busy || np_busy || session_busy;
+  assign busy_o                 = parser_busy || p_busy || np_busy || session_busy || drop_busy;
 
   // ===========================================================================
   // Assertions

@@ -45,6 +45,12 @@ module pyl_tl_rx_parser
     output logic                       np_head_txn_end_o,
     input  logic                       np_head_room_i,
 
+    // Credits of dropped requests that the queues do not hold
+    output logic             p_drop_hdr_o,
+    output logic [LEN_W-1:0] p_drop_data_o,
+    output logic             np_drop_hdr_o,
+    output logic [LEN_W-1:0] np_drop_data_o,
+
     // Slots of the beat, and shared fields of a new message
     output slot_t [BEAT_SLOTS-1:0] rx_slots_o,
     output slot_t                  head_hdr_o,
@@ -614,6 +620,46 @@ module pyl_tl_rx_parser
   // The accept of a posted head comes late, so it picks a sum made ahead
   assign p_count_tail = tail_p_done ? p_count_q + 1'b1 : p_count_q;
   assign p_count_d    = (p_accept && head_fits && hdr.last) ? p_count_tail + 1'b1 : p_count_tail;
+
+  // ===========================================================================
+  // Credits of dropped requests
+  // ===========================================================================
+  // The queue frees what it holds of a cut or ended message, and these add
+  // its slots that never reached the queue. A request dropped at its header
+  // frees its header and LEN data credits, unless it found no room, because
+  // the peer never had credit for it. Registered, since the room comes late.
+  logic p_cut_drop, np_cut_drop;
+  logic p_head_drop, np_head_drop;
+  logic p_drop_hdr_q, np_drop_hdr_q;
+  logic [LEN_W-1:0] p_drop_data_q, np_drop_data_q;
+
+  assign p_cut_drop = open_live && open_class_q == OPEN_P
+      && (tail_cut || tail_abort || (tail_end && p_txn_drop));
+  assign np_cut_drop = open_live && open_class_q == OPEN_NP
+      && (tail_cut || tail_abort || (tail_end && np_txn_drop));
+  assign p_head_drop = has_head && malformed && session_up_i && is_p && p_head_room_i;
+  assign np_head_drop = has_head && malformed && session_up_i && is_np && np_head_room_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_drop_hdr_q   <= 1'b0;
+      p_drop_data_q  <= '0;
+      np_drop_hdr_q  <= 1'b0;
+      np_drop_data_q <= '0;
+    end else begin
+      p_drop_hdr_q   <= p_head_drop;
+      p_drop_data_q  <= (p_cut_drop ? open_left_q : '0) + (p_head_drop ? LEN_W'(check.len) : '0);
+      np_drop_hdr_q  <= np_head_drop;
+      np_drop_data_q <= (np_cut_drop ? open_left_q : '0) + (np_head_drop ? LEN_W'(check.len) : '0);
+    end
+  end
+
+  assign p_drop_hdr_o   = p_drop_hdr_q;
+  assign p_drop_data_o  = p_drop_data_q;
+  assign np_drop_hdr_o  = np_drop_hdr_q;
+  assign np_drop_data_o = np_drop_data_q;
+
+  `PYL_ASSERT(a_cut_drop_left, p_cut_drop || np_cut_drop |-> open_left_q != '0)
 
   // ===========================================================================
   // Beat hold and ready

@@ -31,6 +31,10 @@ module pyl_tl_rx_queue
     output logic                        head_room_o,
     input  logic                        session_end_i,
 
+    // Credits of dropped messages that the queue does not hold
+    input logic             drop_hdr_i,
+    input logic [LEN_W-1:0] drop_data_i,
+
     // Messages to the completer
     output logic      valid_o,
     input  logic      ready_i,
@@ -224,6 +228,26 @@ module pyl_tl_rx_queue
   assign need = ROOM_W'(tail_count_i) + ROOM_W'(head_len_m1_i);
   assign head_room_o = start_hdr_ok[start_sel] && need <= start_room[start_sel];
 
+  // A restart frees what the ended transaction or the cut message had
+  // written. The amounts come from registers, so the drop flags pick one.
+  logic      [  USED_W-1:0] base_written;
+  logic      [  USED_W-1:0] txn_written;
+  meta_ptr_t                base_headers;
+  meta_ptr_t                txn_headers;
+  logic      [CREDIT_W-1:0] restart_data [STARTS];
+  logic      [CREDIT_W-1:0] restart_hdr  [STARTS];
+
+  assign base_written             = ring_used(ring_wr_q, ring_base_q);
+  assign txn_written              = ring_used(ring_wr_q, ring_txn_q);
+  assign restart_data[START_WR]   = '0;
+  assign restart_data[START_BASE] = CREDIT_W'(base_written);
+  assign restart_data[START_TXN]  = CREDIT_W'(txn_written);
+  assign restart_hdr[START_WR]    = '0;
+  assign base_headers             = meta_wr_q - meta_base_q;
+  assign txn_headers              = meta_wr_q - meta_txn_q;
+  assign restart_hdr[START_BASE]  = CREDIT_W'(base_headers);
+  assign restart_hdr[START_TXN]   = CREDIT_W'(txn_headers);
+
   always_ff @(posedge clk_i) begin
     if (head_push_i) begin
       meta_q[meta_head[META_W-1:0]] <= '{
@@ -379,8 +403,17 @@ module pyl_tl_rx_queue
       meta_rd_d    = flush_meta_q;
       meta_free_d  = flush_meta_q;
       freed_data_d = CREDIT_W'(ring_used(flush_ring_q, ring_free_q));
-      freed_hdr_d  = CREDIT_W'(flush_meta_q - meta_free_q);
+      freed_hdr_d  = CREDIT_W'(meta_ptr_t'(flush_meta_q - meta_free_q));
     end
+  end
+
+  // Frees of dropped messages, summed ahead for each start
+  logic [CREDIT_W-1:0] freed_data_start[STARTS];
+  logic [CREDIT_W-1:0] freed_hdr_start [STARTS];
+
+  for (genvar start = 0; start < STARTS; start++) begin : g_freed
+    assign freed_data_start[start] = freed_data_d + CREDIT_W'(drop_data_i) + restart_data[start];
+    assign freed_hdr_start[start]  = freed_hdr_d + CREDIT_W'(drop_hdr_i) + restart_hdr[start];
   end
 
   // Free entries, offered as the grant of an init
@@ -450,8 +483,8 @@ module pyl_tl_rx_queue
         out_stamp_q <= rd_open_q ? out_stamp_q : meta_cur.stamp;
         out_rot_q   <= ring_rd_q.idx[1:0];
       end
-      freed_hdr_q  <= freed_hdr_d;
-      freed_data_q <= freed_data_d;
+      freed_hdr_q  <= freed_hdr_start[start_sel];
+      freed_data_q <= freed_data_start[start_sel];
     end
   end
 
@@ -491,6 +524,13 @@ module pyl_tl_rx_queue
   `PYL_ASSERT(a_read_committed, issue && !rd_open_q |-> visible)
   `PYL_ASSERT(a_out_count, valid_o && !beat_o.sop |-> beat_o.count != '0)
   `PYL_ASSERT(a_out_count_max, valid_o |-> beat_o.count <= SLOT_CNT_W'(BEAT_SLOTS))
+  `PYL_ASSERT(a_drop_in_session, tail_drop_i || txn_drop_i |-> !session_end_i)
+  `PYL_ASSERT(a_cut_one_header, tail_drop_i |-> base_headers == meta_ptr_t'(1))
+  `PYL_ASSERT(a_cut_within_message, tail_drop_i |-> base_written < USED_W'(MSG_MAX))
+  `PYL_ASSERT(a_freed_data_held,
+              freed_data_start[start_sel] <= CREDIT_W'(data_held) + CREDIT_W'(drop_data_i))
+  `PYL_ASSERT(a_freed_hdr_held,
+              freed_hdr_start[start_sel] <= CREDIT_W'(hdrs_held) + CREDIT_W'(drop_hdr_i))
   `PYL_ASSERT_KNOWN(a_known, {valid_o, empty_o, busy_o, head_room_o})
 
 endmodule

@@ -186,6 +186,7 @@ module tb_tl_rx;
   write_state_t model_write[2];
   int           credit_used[4];
   int           held[4];
+  int           freed_count[4];
   logic [15:0]  model_p_count;
   bit           model_session;
   msg_t         exp_p[$];
@@ -199,16 +200,31 @@ module tb_tl_rx;
     return mtype inside {MSG_P_WR, MSG_P_DATA, MSG_NP_WR, MSG_NP_DATA};
   endfunction
 
-  // Decides the fate of one message, in stream order
+  // A request dropped in session frees at once the credits its sender used
   function automatic void release_credit(input int klass);
     foreach (pend[klass][index]) begin
-      credit_used[2*klass]--;
-      credit_used[2*klass+1] -= pend[klass][index].nslots - 1;
+      freed_count[2*klass]++;
+      freed_count[2*klass+1] += pend[klass][index].nslots - 1;
       held[2*klass]--;
       held[2*klass+1] -= pend[klass][index].nslots - 1;
     end
   endfunction
 
+  // A request dropped before it entered its queue, with room for it
+  function automatic void drop_credit(input logic [3:0] mtype, input int len_m1);
+    int klass;
+    if (!model_session || !(mtype inside {MSG_P_WR, MSG_P_DATA, MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD}))
+    begin
+      return;
+    end
+    klass = (mtype inside {MSG_P_WR, MSG_P_DATA}) ? 0 : 1;
+    credit_used[2*klass]++;
+    credit_used[2*klass+1] += len_m1;
+    freed_count[2*klass]++;
+    freed_count[2*klass+1] += len_m1;
+  endfunction
+
+  // Decides the fate of one message, in stream order
   function automatic void model_take(ref msg_t msg);
     logic [3:0] mtype;
     int klass;
@@ -239,10 +255,12 @@ module tb_tl_rx;
     // The header ends that write even when the rest of its message is cut
     if (msg.cut != 0) begin
       exp_aborted++;
+      drop_credit(mtype, len_m1);
       return;
     end
     if (msg.trunc != 0) begin
       exp_malformed++;
+      drop_credit(mtype, len_m1);
       return;
     end
 
@@ -260,6 +278,7 @@ module tb_tl_rx;
              && model_write[klass].next_beat == beat)) malformed = 1'b1;
     if (malformed) begin
       exp_malformed++;
+      drop_credit(mtype, len_m1);
       return;
     end
 
@@ -430,7 +449,6 @@ module tb_tl_rx;
   slot_t  p_slots[$], np_slots[$], cpl_slots[$];
   logic [15:0] p_stamp, np_stamp, cpl_stamp;
   int     delivered_p, delivered_np, delivered_cpl;
-  int     freed_count[4];
   bit     np_in_msg, p_in_msg, cpl_in_msg;
   longint latency_min, latency_max;
   int     latency_runs;
@@ -946,7 +964,7 @@ module tb_tl_rx;
     if (freed_exact && (12'(freed_count[0]) != own_freed.p_hdr
         || 12'(freed_count[1]) != own_freed.p_data || 12'(freed_count[2]) != own_freed.np_hdr
         || 12'(freed_count[3]) != own_freed.np_data)) begin
-      fail($sformatf("own_freed %p, completer took %p", own_freed, freed_count));
+      fail($sformatf("own_freed %p, completer took and drops freed %p", own_freed, freed_count));
     end
 
     // The peer's view of the credits, grant plus freed minus used, matches
@@ -1872,6 +1890,201 @@ module tb_tl_rx;
              delivered_p, delivered_np, count_no_session, count_malformed);
   endtask
 
+  // Credits of every kind of dropped request come back exactly, counted from
+  // the lengths sent, and an overdraw frees none
+  int sent_credit[4];
+  int tail_and_drop;
+  int cut_at_head;
+  int cut_at_tail;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      tail_and_drop += int'(u_dut.p_tail_end && u_dut.p_txn_drop)
+          + int'(u_dut.np_tail_end && u_dut.np_txn_drop);
+      cut_at_head += int'(u_dut.u_parser.head_cut);
+      cut_at_tail += int'(u_dut.u_parser.open_live && u_dut.u_parser.tail_cut);
+    end
+  end
+
+  function automatic msg_t request(input logic [3:0] mtype, input int nslots, input int tag,
+                                   input int beat, input int nbeats, input bit last,
+                                   input logic [1:0] burst = 2'd1);
+    msg_t msg;
+    msg = new_msg(mtype, nslots);
+    msg.slots[0] = make_hdr(mtype, nslots, tag, beat, nbeats, last, 3'd4, burst);
+    fill_data(msg);
+    return msg;
+  endfunction
+
+  // The sender's use: one header and LEN data credits for a P or NP type
+  function automatic void count_sent(input msg_t msg);
+    logic [3:0] mtype;
+    int index;
+    mtype = msg.slots[0][7:4];
+    if (!(mtype inside {MSG_P_WR, MSG_P_DATA, MSG_NP_WR, MSG_NP_DATA, MSG_NP_RD})) return;
+    index = (mtype inside {MSG_P_WR, MSG_P_DATA}) ? 0 : 2;
+    sent_credit[index]++;
+    sent_credit[index+1] += int'(msg.slots[0][3:0]);
+  endfunction
+
+  task automatic send_counted(input msg_t msg);
+    count_sent(msg);
+    send(msg, 1'b1);
+  endtask
+
+  task automatic check_freed(input string step);
+    wait_quiet();
+    if (own_freed.p_hdr != 12'(sent_credit[0]) || own_freed.p_data != 12'(sent_credit[1])
+        || own_freed.np_hdr != 12'(sent_credit[2]) || own_freed.np_data != 12'(sent_credit[3]))
+    begin
+      fail($sformatf("%s: freed P %0d/%0d NP %0d/%0d, the sender used P %0d/%0d NP %0d/%0d",
+                     step, own_freed.p_hdr, own_freed.p_data, own_freed.np_hdr,
+                     own_freed.np_data, sent_credit[0], sent_credit[1], sent_credit[2],
+                     sent_credit[3]));
+    end
+    if (count_overdraw != 0) fail($sformatf("%s: OVERDRAW %0d", step, count_overdraw));
+  endtask
+
+  task automatic test_drop_credit();
+    msg_t msg;
+    p_ready_pct = 100;
+    np_ready_pct = 100;
+    idle_pct = 0;
+    full_beat_pct = 100;
+    bring_up();
+    sent_credit = '{default: 0};
+    check_freed("session start");
+
+    // NP write ended by NP_RD, then its next chunk
+    send_counted(request(MSG_NP_WR, 9, 5, 0, 2, 1'b0));
+    send_counted(request(MSG_NP_DATA, 9, 5, 2, 2, 1'b0));
+    send_counted(request(MSG_NP_RD, 1, 6, 0, 0, 1'b0));
+    send_counted(request(MSG_NP_DATA, 5, 5, 4, 1, 1'b1));
+    check_freed("NP write ended by NP_RD");
+
+    // NP write ended by NP_WR
+    send_counted(request(MSG_NP_WR, 6, 7, 0, 1, 1'b0));
+    send_counted(request(MSG_NP_DATA, 4, 7, 1, 1, 1'b0));
+    send_counted(request(MSG_NP_WR, 3, 8, 0, 1, 1'b1));
+    check_freed("NP write ended by NP_WR");
+
+    // P write ended by P_WR
+    send_counted(request(MSG_P_WR, 9, 0, 0, 2, 1'b0));
+    send_counted(request(MSG_P_DATA, 9, 0, 2, 2, 1'b0));
+    send_counted(request(MSG_P_WR, 2, 0, 0, 1, 1'b1));
+    check_freed("P write ended by P_WR");
+
+    // The ending request in the beat that ends the last chunk
+    tail_and_drop = 0;
+    wait_quiet();
+    send_counted(request(MSG_NP_WR, 6, 9, 0, 1, 1'b0));
+    send_counted(request(MSG_NP_RD, 1, 10, 0, 0, 1'b0));
+    wait_quiet();
+    send_counted(request(MSG_P_WR, 7, 0, 0, 1, 1'b0));
+    send_counted(request(MSG_P_WR, 2, 0, 0, 1, 1'b1));
+    check_freed("write ended in the beat of its last slot");
+    if (tail_and_drop != 2) fail($sformatf("%0d chunk ends with a drop, expected 2", tail_and_drop));
+
+    // Abort beats: a whole write, a header alone, and the second chunk of a
+    // write whose first chunk a P_WR then ends
+    msg = request(MSG_P_WR, 9, 0, 0, 2, 1'b1);
+    msg.cut = 3;
+    send_counted(msg);
+    msg = request(MSG_NP_WR, 7, 11, 0, 1, 1'b1);
+    msg.cut = 1;
+    send_counted(msg);
+    send_counted(request(MSG_P_WR, 5, 0, 0, 1, 1'b0));
+    msg = request(MSG_P_DATA, 9, 0, 1, 2, 1'b1);
+    msg.cut = 6;
+    send_counted(msg);
+    send_counted(request(MSG_P_WR, 2, 0, 0, 1, 1'b1));
+    check_freed("messages cut by an abort beat");
+
+    // Start marks before the last slot, in the header's beat and later
+    cut_at_head = 0;
+    cut_at_tail = 0;
+    wait_quiet();
+    msg = request(MSG_P_WR, 4, 0, 0, 1, 1'b1);
+    msg.trunc = 2;
+    send_counted(msg);
+    send_counted(request(MSG_NP_RD, 1, 12, 0, 0, 1'b0));
+    wait_quiet();
+    msg = request(MSG_NP_WR, 9, 13, 0, 2, 1'b1);
+    msg.trunc = 5;
+    send_counted(msg);
+    msg = request(MSG_CPL_WR, 1, 13, 0, 0, 1'b1);
+    send(msg, 1'b0);
+    wait_quiet();
+    send_counted(request(MSG_P_WR, 9, 0, 0, 2, 1'b0));
+    msg = request(MSG_P_DATA, 9, 0, 2, 2, 1'b1);
+    msg.trunc = 7;
+    send_counted(msg);
+
+    // This P_WR cuts the chunk and ends its write in one cycle, counted once
+    send_counted(request(MSG_P_WR, 2, 0, 0, 1, 1'b1));
+    wait_quiet();
+    exp_malformed--;
+    check_freed("messages cut by a start mark");
+    if (cut_at_head == 0 || cut_at_tail < 2) begin
+      fail($sformatf("%0d cuts in the header's beat and %0d later, expected at least 1 and 2",
+                     cut_at_head, cut_at_tail));
+    end
+
+    // Data chunks that continue no write
+    send_counted(request(MSG_P_DATA, 5, 0, 3, 1, 1'b1));
+    send_counted(request(MSG_NP_DATA, 3, 14, 1, 1, 1'b0));
+    send_counted(request(MSG_NP_WR, 3, 15, 0, 1, 1'b0));
+    send_counted(request(MSG_NP_DATA, 9, 16, 1, 2, 1'b1));
+    send_counted(request(MSG_NP_DATA, 9, 15, 1, 2, 1'b1));
+    check_freed("data chunks continuing no write");
+
+    // Malformed requests: one across beats, a read with LEN 2, one that also
+    // ends a write, and an unknown type, which belongs to no class
+    send_counted(request(MSG_P_WR, 9, 0, 0, 2, 1'b1, 2'd3));
+    msg = request(MSG_NP_RD, 3, 17, 0, 0, 1'b0);
+    send_counted(msg);
+    send_counted(request(MSG_P_WR, 5, 0, 0, 1, 1'b0));
+    wait_quiet();
+    send_counted(request(MSG_P_WR, 5, 0, 0, 1, 1'b1, 2'd3));
+    wait_quiet();
+    exp_malformed--;
+    msg = request(MSG_P_WR, 4, 0, 0, 1, 1'b1);
+    msg.slots[0][7:4] = 4'h2;
+    send(msg, 1'b1);
+    check_freed("malformed requests");
+
+    // Overdraw: the P headers full, two writes and a malformed write beyond
+    // them, which free nothing, and a read that fits
+    p_ready_pct = 0;
+    wait_quiet();
+    for (int index = 0; index < RX_P_HDR; index++) begin
+      msg = request(MSG_P_WR, 2, 0, 0, 1, 1'b1);
+      count_sent(msg);
+      model_take(msg);
+      push_msg(msg);
+    end
+    for (int index = 0; index < 2; index++) begin
+      msg = request(MSG_P_WR, 3, 0, 0, 1, 1'b1);
+      push_msg(msg);
+    end
+    msg = request(MSG_P_WR, 4, 0, 0, 1, 1'b1, 2'd3);
+    push_msg(msg);
+    exp_malformed++;
+    msg = request(MSG_NP_RD, 1, 18, 0, 0, 1'b0);
+    count_sent(msg);
+    model_take(msg);
+    push_msg(msg);
+    wait_stream();
+    if (count_overdraw != 2) fail($sformatf("OVERDRAW %0d, expected 2", count_overdraw));
+    count_overdraw = 0;
+    p_ready_pct = 100;
+    check_freed("overdraw");
+
+    final_checks(1'b1);
+    $display("INFO %s: %0d P, %0d NP delivered, %0d malformed, %0d aborted, freed %p", test_name,
+             delivered_p, delivered_np, count_malformed, count_aborted, own_freed);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1922,6 +2135,7 @@ module tb_tl_rx;
     else if (test_name == "rx_down_data") test_down_data();
     else if (test_name == "rx_shape_latency") test_shape_latency(1'b0);
     else if (test_name == "rx_shape_latency_packed") test_shape_latency(1'b1);
+    else if (test_name == "rx_drop_credit") test_drop_credit();
     else fail("unknown test");
 
     if (errors == 0) $display("PASS %s", test_name);
