@@ -718,7 +718,9 @@ outstanding at the manager port.
 --------------------------
 
 The figures below hold with the session up, no wait of section 5.2 applying,
-credits available and the other port ready.
+credits available and the other port ready. A slot counts as at ``rx_axis`` in
+the cycle its beat is taken. The last figure leaves out the cycles in which a
+completion waits for an earlier completion on its own channel (R or B).
 
 .. list-table::
    :header-rows: 1

@@ -197,9 +197,12 @@ module pyl_tl
   msg_beat_t req_np_beat;
 
   // Receiver to requester
-  logic      rx_cpl_valid;
-  logic      rx_cpl_ready;
-  msg_beat_t rx_cpl_beat;
+  logic      rx_rd_cpl_valid;
+  logic      rx_rd_cpl_ready;
+  msg_beat_t rx_rd_cpl_beat;
+  logic      rx_wr_cpl_valid;
+  logic      rx_wr_cpl_ready;
+  msg_beat_t rx_wr_cpl_beat;
 
   // Receiver to completer
   logic      rx_p_valid;
@@ -337,9 +340,12 @@ module pyl_tl
     .np_valid_o      (req_np_valid),
     .np_ready_i      (req_np_ready),
     .np_beat_o       (req_np_beat),
-    .cpl_valid_i     (rx_cpl_valid),
-    .cpl_ready_o     (rx_cpl_ready),
-    .cpl_beat_i      (rx_cpl_beat),
+    .rd_cpl_valid_i  (rx_rd_cpl_valid),
+    .rd_cpl_ready_o  (rx_rd_cpl_ready),
+    .rd_cpl_beat_i   (rx_rd_cpl_beat),
+    .wr_cpl_valid_i  (rx_wr_cpl_valid),
+    .wr_cpl_ready_o  (rx_wr_cpl_ready),
+    .wr_cpl_beat_i   (rx_wr_cpl_beat),
     .p_done_i        (p_done),
     .session_up_i    (session_up),
     .session_end_i   (session_end),
@@ -401,9 +407,12 @@ module pyl_tl
     .rx_axis_tready_o   (rx_axis_tready_o),
     .link_up_i          (link_up_i),
     .enable_i           (cfg.enable),
-    .cpl_valid_o        (rx_cpl_valid),
-    .cpl_ready_i        (rx_cpl_ready),
-    .cpl_beat_o         (rx_cpl_beat),
+    .rd_cpl_valid_o     (rx_rd_cpl_valid),
+    .rd_cpl_ready_i     (rx_rd_cpl_ready),
+    .rd_cpl_beat_o      (rx_rd_cpl_beat),
+    .wr_cpl_valid_o     (rx_wr_cpl_valid),
+    .wr_cpl_ready_i     (rx_wr_cpl_ready),
+    .wr_cpl_beat_o      (rx_wr_cpl_beat),
     .p_valid_o          (rx_p_valid),
     .p_ready_i          (rx_p_ready),
     .p_beat_o           (rx_p_beat),
@@ -545,7 +554,7 @@ module pyl_tl
   end
 
   assign unit_wake[UNIT_REQ] = s_axi_awvalid_i | s_axi_wvalid_i | s_axi_arvalid_i
-                             | rx_cpl_valid | session_end;
+                             | rx_rd_cpl_valid | rx_wr_cpl_valid | session_end;
 
   assign unit_wake[UNIT_TX] = req_p_valid | req_np_valid | cpl_valid | init_send
                             | peer_cap_valid | peer_freed_valid | own_freed_valid
