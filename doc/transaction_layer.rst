@@ -646,9 +646,10 @@ In each cycle the parser takes the tail of the open message, one start in
 stream order, and, ahead of that start, the first ``CPL_RD`` and the first
 ``CPL_WR`` still held that pass the checks of section 4.4 while the session
 is up. The start in stream order is taken only when every start before it is
-taken in an earlier cycle or the same one. A completion that is not relaxed waits behind a posted write of its
-beat that passes those checks, unless that write is the start taken in order
-in the same cycle, and no completion is taken ahead of an init. A completion
+taken in an earlier cycle or the same one. A completion that is not relaxed
+waits behind a posted write of its beat that passes those checks, unless that
+write is the start taken in order in the same cycle, and no completion is taken
+ahead of an init. A completion
 is therefore passed to the requester in the cycle its last receive beat is
 taken, unless a completion of the same stream or, when it is not relaxed, a
 posted write lies ahead of it in that beat. The stamp of a relaxed completion
@@ -719,8 +720,9 @@ outstanding at the manager port.
 
 The figures below hold with the session up, no wait of section 5.2 applying,
 credits available and the other port ready. A slot counts as at ``rx_axis`` in
-the cycle its beat is taken. The last figure leaves out the cycles in which a
-completion waits for an earlier completion on its own channel (R or B).
+the cycle its beat is taken. The last figure leaves out the cycles in which
+the completion's own channel (R or B) carries a beat or response other than
+one of a later completion.
 
 .. list-table::
    :header-rows: 1

@@ -1178,9 +1178,9 @@ one place. The bench uses the readings below.
      - The request was relaxed, or no posted write has arrived at the end
        since the run or the directed case began
    * - Completion behind a busy channel (section 7.5)
-     - Its first ``RVALID`` or ``BVALID`` may also come one cycle after the
-       latest earlier transfer on its channel, when that is later than the
-       bound. Transfers of completions that arrived after it do not count
+     - Its bound grows by one cycle for each transfer on its channel after
+       its last slot and before its first ``RVALID`` or ``BVALID``, other
+       than a transfer of a completion that arrived after it
    * - Start of a path at ``rx_axis`` (section 7.5)
      - The handshake of the beat holding the last slot. Cycles that the
        parser then takes for further message starts of that beat are

@@ -152,8 +152,12 @@ module pyl_tl_req_arrive
     end
   end
 
-  assign valid_o = head_count_q != '0;
-  assign data_o  = head_q[head_rd_q];
+  // An entry that skips the RAM into empty head entries is offered from the
+  // input stage in the same cycle, so a server that finishes its entry then
+  // takes the next one without a gap. Taken there, it passes through the head
+  // entries with both pointers moving.
+  assign valid_o = head_count_q != '0 || bypass;
+  assign data_o  = (head_count_q != '0) ? head_q[head_rd_q] : in_q;
 
   // ===========================================================================
   // Occupancy
@@ -187,5 +191,6 @@ module pyl_tl_req_arrive
   `PYL_ASSERT_HANDSHAKE(a_out, valid_o, ready_i, data_o)
   `PYL_ASSERT_KNOWN(a_known_ctrl, {valid_o, empty_o})
   `PYL_COVER(c_through_ram, read_q)
+  `PYL_COVER(c_from_input, bypass && head_count_q == '0 && ready_i)
 
 endmodule

@@ -148,6 +148,7 @@
     longint       valid_at;
     longint       prev;
     longint       bound;
+    longint       waited;
     longint       latency;
     string        what;
     string        relaxed;
@@ -219,8 +220,23 @@
         prev     = j >= 0 ? share_b_at[side][j] : -1;
       end
 
-      bound   = stop + LATENCY_LIMIT;
-      if (prev + 1 > bound) bound = prev + 1;
+      // Each cycle in which the channel carries a transfer that is not of a
+      // later completion is a cycle of waiting, which the bound leaves out
+      waited = 0;
+      if (channel == SHARE_R) begin
+        foreach (share_r_at[side][k]) begin
+          if (r_owner[k] < c && share_r_at[side][k] > stop
+              && share_r_at[side][k] < valid_at)
+            waited++;
+        end
+      end else begin
+        foreach (share_b_at[side][k]) begin
+          if (b_owner[k] < c && share_b_at[side][k] > stop
+              && share_b_at[side][k] < valid_at)
+            waited++;
+        end
+      end
+      bound = stop + LATENCY_LIMIT + waited;
       latency = valid_at - stop;
       relaxed = h[43] ? " relaxed" : "";
       what    = $sformatf("%s %s ID %0d tag %0d%s, header at slot %0d in cycle %0d [%s], last slot in cycle %0d [%s], first %s in cycle %0d",
@@ -231,7 +247,7 @@
       if (prev > stop) begin
         share_behind[side][channel]++;
         if (latency > share_worst_behind[side][channel]) share_worst_behind[side][channel] = latency;
-        what = {what, $sformatf(", channel busy until cycle %0d", prev)};
+        what = {what, $sformatf(", channel busy until cycle %0d, %0d cycles waited", prev, waited)};
       end else begin
         share_clean[side][channel]++;
         if (latency > share_worst[side][channel]) share_worst[side][channel] = latency;
