@@ -666,6 +666,47 @@ known failure.
      - ``tl/b_order_down_posted``, ``tl/b_order_down_np``,
        ``tl/b_order_down_random_enable``, ``tl/b_order_down_random_link``,
        ``unit/tl_req/posted_held_down``
+   * - T23
+     - A non-posted 16-beat write is ended by a new request of its class
+       (section 4.4). The receive queue takes back the ended write's room
+       but frees none of its credits, so the peer's NP class stays short of
+       room for a whole 16-beat write for the rest of the session, and the
+       next such write and every non-posted request behind it wait.
+     - Hang
+     - A P or NP message that the receiver drops while the session is up
+       frees the credits its sender used for it (section 6.2).
+     - ``tl/credit_drop_np_rd``, ``tl/credit_drop_np_wr``,
+       ``tl/credit_drop_np_size7``, ``tl/credit_drop_np_abort``,
+       ``tl/credit_drop_p_wr``, ``tl/credit_drop_p_size7``,
+       ``tl/credit_drop_random``, ``unit/tl_rx/rx_drop_credit``
+   * - T24
+     - A read and a write completion share a receive beat, or a completion
+       follows other message starts in its beat. The parser takes one start
+       a cycle and the requester serves one completion at a time for R and B
+       together, so the first ``RVALID`` or ``BVALID`` comes up to 8 cycles
+       after the completion's last slot.
+     - Latency
+     - The parser takes every completion of a beat in the cycle the beat is
+       taken (section 6.3), the requester takes read and write completions
+       on separate streams and serves R and B apart (section 14), and
+       section 7.5 leaves out the cycles a completion waits on its busy
+       channel.
+     - ``tl/cpl_share_report``, ``tl/cpl_share_starts``,
+       ``tl/cpl_share_ends``, ``tl/cpl_share_channel``,
+       ``tl/latency_cpl_starts``, ``unit/tl_rx/rx_cpl_pairs``,
+       ``unit/tl_rx/rx_shape_latency_packed``, ``unit/tl_req/cpl_wr_after_rd``
+   * - T25
+     - A read of one ID arrives in two completions with a completion of
+       another ID between them. The requester keeps the first read in
+       service until its second completion arrives, so the other ID waits
+       for a completion that arrived after it, against section 5.2.
+     - Latency
+     - The R return serves one completion at a time in arrival order, and a
+       later read of one ID waits until the earlier read of that ID has all
+       its completions (section 5.2).
+     - ``unit/tl_req/rserve_after_chunk``, ``unit/tl_req/rserve_same_id``,
+       ``unit/tl_req/rserve_timeout``, ``unit/tl_req/rserve_random``,
+       ``tl/cpl_share_random`` (listed known failure, see the known issues)
 
 The review also listed points on which the specification gives no rule that
 verification needs: the event of setting ``CTRL.ENABLE`` and an init received

@@ -558,8 +558,8 @@ The rules are enforced at four places, as listed below.
        order their completions arrive, which keeps each ID in order and
        interleaves IDs only at completion boundaries. A completion that
        arrives before that of an earlier transaction of its ID and direction
-       is held until the earlier one has arrived or timed out. B responses are
-       returned in AW order per ID
+       is held until every completion of the earlier one has arrived or it
+       has timed out. B responses are returned in AW order per ID
 
 A separate ``AWID`` for non-posted writes would let a device write overtake a
 bufferable write of the same original ID that sits in a far write buffer,

@@ -688,17 +688,14 @@ Each open issue is listed below with its reason. The list is kept equal to
      - With ``CPL_TIMEOUT`` 0 a lost completion holds its own burst and, as
        completions of one ID are returned in issue order, every later answer
        of that ID until the session ends
-   * - Completion behind another start in one receive beat
-     - The receive parser takes one message start a cycle (specification,
-       section 6.3). A completion whose header follows other message starts
-       in its receive beat, or that ends in a receive beat in which an
-       earlier message starts (a credit update packed ahead of a write
-       completion, or a completion of one or two data slots), reaches the
-       requester a cycle later per start. Its first ``RVALID`` or ``BVALID``
-       then comes up to 7 cycles after its last slot, past the 4-cycle bound
-       of section 7.5. The runs ``tl/latency_cpl_starts`` and
-       ``unit/tl_rx/rx_shape_latency_packed`` show it, and the requests of
-       the latter take the same cycle, which is reported and not checked
+   * - Gaps in the R return
+     - The R return idles for a cycle after the first beat of a read
+       completion served straight from the intake, and at some changes from
+       one completion to the next. A read completion that waits behind
+       another on R then gets its first ``RVALID`` up to two cycles past the
+       bound of section 7.5 of the layer's specification, counted with the
+       reading of section 7.5 below. ``tl/cpl_share_random`` shows it (24 of
+       about 2,700 judged completions in its run)
    * - Width crossing cost
      - A request retargeted by a narrower crossing request is repeated at
        the winning width, one more round trip per crossing. The stall of
@@ -749,9 +746,9 @@ Each open issue is listed below with its reason. The list is kept equal to
    * - Session rules the specification leaves open
      - The review of the session rules (Poissy-LL Design Review, section 4.4)
        listed points on which the specification gives no rule that
-       verification needs, among them the largest grant, whether dropped
-       messages free credit, a credit update queued at a session end and the
-       update bound for credit freed while the session is down. The benches
+       verification needs, among them the largest grant, a credit update
+       queued at a session end and the update bound for credit freed while
+       the session is down. The benches
        check neither the 24-cycle update bound nor the quarter-capacity
        trigger of section 6.2, only that counts never fall and that no
        update goes out without a freeing
@@ -1157,6 +1154,20 @@ The corner cases covered are listed below.
      - ``unit/tl_req/cpl_reorder``, ``unit/tl_req/cpl_lost``,
        ``unit/tl_req/split_write_lost``, ``unit/tl_req/split_read_lost``,
        ``np_split_malformed``
+   * - A read and a write completion in one receive beat, and completions
+       behind other message starts of their beat
+     - ``cpl_share_report``, ``cpl_share_starts``, ``cpl_share_ends``,
+       ``cpl_share_channel``, ``unit/tl_rx/rx_cpl_pairs``,
+       ``unit/tl_rx/rx_cpl_behind``, ``unit/tl_rx/rx_cpl_packed``,
+       ``unit/tl_req/cpl_wr_after_rd``, ``unit/tl_req/cpl_rd_wr_same_cycle``,
+       ``unit/tl_req/cpl_mix_latency``
+   * - Read completions of several IDs interleaved chunk by chunk, with a
+       later read of one ID and a timeout inside a read
+     - ``unit/tl_req/rserve_after_chunk``, ``unit/tl_req/rserve_same_id``,
+       ``unit/tl_req/rserve_timeout``, ``unit/tl_req/rserve_random``
+   * - Credits of messages that the receiver drops while the session is up
+     - ``credit_drop_np_rd``, ``credit_drop_p_wr``, ``credit_drop_np_abort``,
+       ``credit_drop_random``, ``unit/tl_rx/rx_drop_credit``
 
 7.5 Bench rules taken from the specification
 --------------------------------------------
