@@ -346,10 +346,11 @@ module tb_tl_regs;
 
     // Counters count, add and take writes
     event_value = '1;
+    event_value.cpl_received = 2'd2;
     event_value.p_lost_count = 8'd5;
     pulse(event_value);
     for (int k = 0; k < COUNTERS; k++) begin
-      expect_read(A_COUNTER + 12'(4 * k), (k == 15) ? 32'd5 : 32'd1);
+      expect_read(A_COUNTER + 12'(4 * k), (k == 15) ? 32'd5 : (k == 5) ? 32'd2 : 32'd1);
     end
     expect_write(A_COUNTER + 12'(4 * 3), 32'hffff_ffff, 4'hf, 1'b0);
     expect_read(A_COUNTER + 12'(4 * 3), 32'hffff_ffff);
