@@ -565,7 +565,7 @@ and before any run. The draw's random source was first a repeated string of
 the seed digits, which gave every pick of a unit from one file and from
 neighbouring lines, so the script now feeds ``shuf`` a SHA-256 chain of the
 seed, and the layer's rows come from that source. The link's rows stay as
-they were drawn. Three of the layer's rows are proved equivalent: M34 and M37
+they were drawn. Three of the layer's rows were proved equivalent: M34 and M37
 by the proof above, and M43, a reset value that is never read before the
 register is loaded, by ABC's ``dsec`` on the two modules' AIGER netlists from
 reset, which the script tries when the inductive proof leaves a register
@@ -600,6 +600,15 @@ requester bench now counts its ``SLVERR`` and ``DECERR`` events against the
 error answers at R and B, which kills it in ``read_256_full``. The draw gave a
 data line in place of the control line of M33, so the layer's rows are now 14
 control and 16 data faults.
+
+The requester later took read and write completions on separate paths. The
+lines of M34 and M35 (the response unit's stamp wait and write issue) and of
+M36 and M37 (the tag unit's arrival count and free-list count) are gone, so
+the four rows left the table, M34 and M37 with their proofs of equivalence,
+and M66 to M69 were drawn for the requester with ``--per-unit 4`` from its
+files as they are now, two control and two data lines like the rows they
+replace. Seven rows of the register unit and the requester moved and their
+line numbers were updated.
 
 6 Known issues
 ==============

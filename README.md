@@ -123,9 +123,9 @@ row (M03, a default value that the packer overwrites before every read) is
 listed in `dv/mutants_waived.txt`, and `make mutants` proves it equivalent to
 the original design with Yosys (`equiv_struct` and `equiv_induct`) instead of
 simulating it. The proof must pass within 300 s of processor time. The
-transaction layer's 30 rows (M34 to M65, without M38 and M50) give 26 killed
-and three proved equivalent, one of them (M43, a reset value that is never
-read) by ABC's `dsec` from reset. The last row (M53) is waived on its written
+transaction layer's 30 rows (M39 to M69, without M50) give 28 killed
+and one proved equivalent (M43, a reset value that is never read) by ABC's
+`dsec` from reset. The last row (M53) is waived on its written
 reason, because neither proof finishes on the completer.
 
 ## Sign-off runs
@@ -299,7 +299,7 @@ delay, except where the run is in `dv/tl`.
 | AR or AW handshake to first slot at `tx_axis` | at most 4 cycles | 4 | `tl_sys/latency` |
 | Last request slot at `rx_axis` to `ARVALID` or `AWVALID` | at most 4 cycles | 3 | `tl_sys/latency` |
 | Last R beat to first completion slot at `tx_axis` | at most 4 cycles | 4 | `tl_sys/latency` |
-| Last completion slot at `rx_axis` to `RVALID` or `BVALID` | at most 4 cycles | 4, and up to 7 behind other message starts in its receive beat (known issue) | `tl_sys/latency`, `tl/latency_cpl_starts` |
+| Last completion slot at `rx_axis` to `RVALID` or `BVALID` | at most 4 cycles | 4, also behind other message starts of its receive beat; up to 2 more behind another read completion on R (known issue) | `tl_sys/latency`, `tl/cpl_share_report`, `tl/cpl_share_random` |
 | Units but the registers gated after the last response or message | within 16 cycles | 0 to 3 | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
 | Messages after the traffic stops | at most one credit update | 0 | `tl_sys/idle_standby` |
 | Link standby after the last response, end A and B | report | 294 to 319 and 338 to 363 cycles | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
@@ -318,7 +318,7 @@ the layer's RTL from its own benches (99.7% of line points, 99.5% of branch
 points, every cover point hit but two that are waived with their reasons),
 `make formal` proves its requester FIFO,
 transmit credit counts and receive session rules (`formal/`), and
-`make mutants` runs its 30 rows (M34 to M65 of `dv/mutants.tsv`). `make model`
+`make mutants` runs its 30 rows (M39 to M69 of `dv/mutants.tsv`, without M50). `make model`
 runs its Murphi model (`model/tl.m`, outside CI).
 
 ### Known issues
@@ -327,8 +327,8 @@ The transaction layer's open items are listed in the Poissy-LL Verification
 Plan, section 6 (Known issues), and the runs that fail in
 `dv/known_failures.txt`. In short: the layer has no layout, a posted burst
 longer than the transmit P queue stalls the write port while the session is
-down, a completion behind other message starts in its receive beat reaches
-`RVALID` or `BVALID` up to 3 cycles past its bound, a long wait behind a
+down, a read completion that waits behind another on R can get its first
+`RVALID` up to 2 cycles past its bound, a long wait behind a
 stalled class can pass the stamp range and stop
 that class, posted writes kept across a session end can land after a lost
 one, and several points of the session rules are open in the specification.
