@@ -607,8 +607,10 @@ M36 and M37 (the tag unit's arrival count and free-list count) are gone, so
 the four rows left the table, M34 and M37 with their proofs of equivalence,
 and M66 to M69 were drawn for the requester with ``--per-unit 4`` from its
 files as they are now, two control and two data lines like the rows they
-replace. Seven rows of the register unit and the requester moved and their
-line numbers were updated.
+replace. The line numbers of seventeen other rows of the layer were updated
+to where their unchanged lines now stand. M68 (the default of ``last_beat`` in the R return,
+which both branches after it overwrite) is proved equivalent by the proof
+above.
 
 6 Known issues
 ==============

@@ -123,9 +123,9 @@ row (M03, a default value that the packer overwrites before every read) is
 listed in `dv/mutants_waived.txt`, and `make mutants` proves it equivalent to
 the original design with Yosys (`equiv_struct` and `equiv_induct`) instead of
 simulating it. The proof must pass within 300 s of processor time. The
-transaction layer's 30 rows (M39 to M69, without M50) give 28 killed
-and one proved equivalent (M43, a reset value that is never read) by ABC's
-`dsec` from reset. The last row (M53) is waived on its written
+transaction layer's 30 rows (M39 to M69, without M50) give 27 killed
+and two proved equivalent, one of them (M43, a reset value that is never
+read) by ABC's `dsec` from reset. The last row (M53) is waived on its written
 reason, because neither proof finishes on the completer.
 
 ## Sign-off runs
@@ -139,7 +139,7 @@ The table below gives the latest result of every make target.
 | `make test` | yes | 345 runs pass, and five runs of the transaction layer fail as listed known failures (`dv/known_failures.txt`) |
 | `make coverage` | yes | Link 99.6% line/block and 99.2% branch, transaction layer 99.7% and 99.5%, every cover point hit but two of the transaction layer, waived with their reasons |
 | `make formal` | yes | Unbounded at the reduced size, bounded at the shipped size (above) |
-| `make mutants` | yes | 55 of 60 killed, four proved equivalent, one (M53) waived on its reason |
+| `make mutants` | yes | 56 of 60 killed, three proved equivalent, one (M53) waived on its reason |
 | `make model` | no | The init model passed after its width rules changed (8,431,695 states, 189 s). The replay and transaction-layer models passed when last run (Poissy-LL Model Check, sections 3 and 7.3) and have not changed since |
 | `make synth` | no | 169,411 cells, no failing path, no path through a unit (below) |
 | `make synth-tl` | no | Transaction layer: 389,065 cells, no failing path, no path through a unit |
