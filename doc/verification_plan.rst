@@ -1358,10 +1358,10 @@ The figures below were measured on the seeds of ``tests.txt``.
      - 52.2
      - 45
    * - Read throughput, bytes a cycle
-     - 48.0
+     - 50.5
      - 45
    * - Read round trip under load, mean cycles
-     - 182
+     - 173
      - report
    * - AR handshake to first slot at ``tx_axis``
      - 4
@@ -1386,25 +1386,25 @@ The figures below were measured on the seeds of ``tests.txt``.
      - report
    * - Units gated after the later of the last response and the last
        message received, ``idle_standby`` and ``idle_standby_posted``
-     - 0 to 2
+     - 0 to 14
      - 16
    * - Units gated after the last response alone, ``idle_standby_posted``
-     - 0 to 2
+     - 14 and 63
      - report
    * - Standby after the last response, end A and end B
-     - 283 to 363 and 293 to 318
+     - 343 to 365 and 320 to 387
      - report
    * - Width change under noisy traffic, x8 to x2 and x2 to x8, cycles
-     - 153 and 231 to 255
+     - 147 to 153 and 225
      - report
    * - Flits corrupted in ``mixed_noisy`` and ``mixed_noisy_posted``, and
        retransmissions at A and B
-     - 25 to 28, 17 to 18 and 7 to 12
+     - 25 to 26, 15 to 20 and 5 to 12
      - report
    * - Peer reset to ``link_up_o`` low at the other end, cycles
      - 118 to 119
      - report
    * - Peer reset to both sessions up again, cycles, with the 1,024-cycle
        quiet time
-     - 1,151 to 1,155
+     - 1,153 to 1,154
      - report

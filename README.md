@@ -295,14 +295,14 @@ delay, except where the run is in `dv/tl`.
 | Figure | Target | Measured | Run |
 |---|---|---|---|
 | 128-byte posted writes, one direction | at least 45 bytes a cycle | 52.2 | `tl_sys/tput_write` |
-| 128-byte reads, one direction | at least 45 bytes a cycle | 48.2 | `tl_sys/tput_read` |
+| 128-byte reads, one direction | at least 45 bytes a cycle | 50.5 | `tl_sys/tput_read` |
 | AR or AW handshake to first slot at `tx_axis` | at most 4 cycles | 4 | `tl_sys/latency` |
 | Last request slot at `rx_axis` to `ARVALID` or `AWVALID` | at most 4 cycles | 3 | `tl_sys/latency` |
 | Last R beat to first completion slot at `tx_axis` | at most 4 cycles | 4 | `tl_sys/latency` |
 | Last completion slot at `rx_axis` to `RVALID` or `BVALID` | at most 4 cycles | 4, also behind other message starts of its receive beat; up to 2 more behind another read completion on R (known issue) | `tl_sys/latency`, `tl/cpl_share_report`, `tl/cpl_share_random` |
-| Units but the registers gated after the last response or message | within 16 cycles | 0 to 3 | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
+| Units but the registers gated after the last response or message | within 16 cycles | 0 to 14 | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
 | Messages after the traffic stops | at most one credit update | 0 | `tl_sys/idle_standby` |
-| Link standby after the last response, end A and B | report | 294 to 319 and 338 to 363 cycles | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
+| Link standby after the last response, end A and B | report | 343 to 365 and 320 to 387 cycles | `tl_sys/idle_standby`, `tl_sys/idle_standby_posted` |
 | Mixed traffic both ways with byte errors, flit corruption, a width change and standby | no loss, duplicate, ordering violation or hang | none | `tl_sys/mixed_noisy` |
 
 `make synth-tl` (outside CI) synthesized the whole layer for ASAP7 with its
