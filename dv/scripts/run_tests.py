@@ -21,9 +21,10 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-Irtl", "-Idv/tb", "--output-split", "20000",
 ]
-# The transaction layer's benches expand every waiting test task in full, so
-# their C++ takes many minutes to optimize while their runs take seconds
-BENCH_SIM_OPT = {"tl": "-O0", "tl_sys": "-O0"}
+# The transaction layer's benches, and the receiver's, expand every waiting
+# test task in full, so their C++ takes many minutes to optimize while their
+# runs take seconds
+BENCH_SIM_OPT = {"tl": "-O0", "tl_sys": "-O0", "tl_rx": "-O0"}
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
