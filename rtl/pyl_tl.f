@@ -13,6 +13,7 @@ rtl/pyl_tl_req_wr.sv
 rtl/pyl_tl_req_rd.sv
 rtl/pyl_tl_req_np.sv
 rtl/pyl_tl_req_room.sv
+rtl/pyl_tl_req_order.sv
 rtl/pyl_tl_req_tags.sv
 rtl/pyl_tl_req_cpl.sv
 rtl/pyl_tl_req_cpl_wr.sv
