@@ -23,6 +23,7 @@ rtl/pyl_tl_tx_queue.sv
 rtl/pyl_tl_tx_credit.sv
 rtl/pyl_tl_tx_format.sv
 rtl/pyl_tl_tx.sv
+rtl/pyl_tl_rx_cpl.sv
 rtl/pyl_tl_rx_parser.sv
 rtl/pyl_tl_rx_queue.sv
 rtl/pyl_tl_rx_session.sv

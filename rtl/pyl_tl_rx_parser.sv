@@ -104,17 +104,6 @@ module pyl_tl_rx_parser
     logic [4:0]             next_beat;
   } write_t;
 
-  // Three read completion beats can enter in one cycle: the tail's full beat
-  // and last beat of a completion longer than nine slots, which the requester
-  // drops, and the first beat of the next read completion
-  localparam int unsigned CPL_DEPTH = 4;
-  localparam int unsigned CPL_PUSH_MAX = 3;
-  localparam int unsigned CPL_PTR_W = $clog2(CPL_DEPTH);
-
-  // One write completion enters a cycle and one leaves
-  localparam int unsigned WR_DEPTH = 2;
-  localparam int unsigned WR_PTR_W = $clog2(WR_DEPTH);
-
   // ===========================================================================
   // State
   // ===========================================================================
@@ -139,21 +128,7 @@ module pyl_tl_rx_parser
   write_t np_write_q, np_write_d;
   logic [STAMP_W-1:0] p_count_q, p_count_d;
 
-  // Read completion beats, the open completion's partial beat apart
-  msg_beat_t partial_q, partial_d;
-  msg_beat_t cpl_fifo_q[CPL_DEPTH];
-  logic [CPL_PTR_W-1:0] cpl_wr_q;
-  logic [CPL_PTR_W-1:0] cpl_rd_q;
-  logic [CPL_PTR_W:0] cpl_used_q, cpl_used_d;
-
-  // Write completion beats
-  msg_beat_t wr_fifo_q[WR_DEPTH];
-  logic [WR_PTR_W-1:0] wr_wr_q;
-  logic [WR_PTR_W-1:0] wr_rd_q;
-  logic [WR_PTR_W:0] wr_used_q, wr_used_d;
-
   logic p_received_q, np_received_q;
-  logic [1:0] cpl_received_q;
   logic no_session_q, aborted_q, malformed_q, overdraw_q;
 
   // ===========================================================================
@@ -630,154 +605,72 @@ module pyl_tl_rx_parser
   assign np_head_txn_end_o = head_txn_end;
 
   // ===========================================================================
-  // Read completion beats
+  // Completions
   // ===========================================================================
-  // Slots are packed into beats of four data slots behind the header. The
-  // first beat of a completion of six to eight slots closes short, at the end
-  // of the receive beat after which the rest fits in one beat, because the
-  // requester takes one beat a cycle and the last receive beat must give it
-  // one beat only. A completion cut short, by an abort beat, a cut or a
-  // session end, is closed with an abort beat so the requester drops it.
+  // A completion counts the posted head taken with it and the posted write it
+  // passes. Only these data selects see the queue's room.
   slot_t rd_hdr_slot;
   hdr_common_t rd_hdr;
-  pos_t rd_data;
+  logic rd_behind_done;
+  logic rd_passed;
   logic [STAMP_W-1:0] rd_stamp;
+  logic wr_behind_done;
+  logic wr_passed;
+  logic [STAMP_W-1:0] wr_stamp;
   logic cpl_open;
-  logic cpl_live;
-  logic cpl_cut;
-  logic cpl_tail;
-  logic close_head;
-  logic close_tail;
-  pos_t partial_room;
-  pos_t fill_take;
-  pos_t rest_take;
-  logic push_fill;
-  logic push_rest;
-  logic push_first;
-  logic push_head;
-  logic cpl_pop;
-  msg_beat_t fill_beat;
-  msg_beat_t rest_beat;
-  msg_beat_t abort_beat;
-  msg_beat_t first_beat;
-  msg_beat_t head_beat;
-  logic [1:0] push_count;
-
-  function automatic slot_t [BEAT_SLOTS-1:0] shift(slot_t [BEAT_SLOTS-1:0] slots, logic [1:0] from);
-    for (int index = 0; index < BEAT_SLOTS; index++) begin
-      shift[index] = slots[from+2'(index)];
-    end
-  endfunction
+  logic cpl_room;
+  logic [1:0] cpl_received;
+  logic cpl_busy;
 
   assign rd_hdr_slot = cur_slots[rd_pos[1:0]];
   assign rd_hdr = hdr_common_t'(rd_hdr_slot[$bits(hdr_common_t)-1:0]);
-  assign rd_data = rd_check.fits ? pos_t'(rd_check.len) : rd_check.span - 1'b1;
-
-  // A completion counts the posted head taken with it and the posted write it
-  // passes. Only this data select sees the queue's room.
-  logic rd_behind_done;
-  logic rd_passed;
 
   assign rd_behind_done = rd_after_head && head_p_done;
   assign rd_passed = (rd_onehot & passes_done) != '0;
   assign rd_stamp = (rd_behind_done && rd_passed) ? p_count_skip
       : (rd_behind_done || rd_passed) ? p_count_next : p_count_tail;
 
-  assign cpl_open = open_valid_q && !open_drop_q && open_class_q == OPEN_CPL;
-  assign cpl_live = cpl_open && !killed;
-  assign cpl_cut = cpl_open && (killed || tail_abort || tail_cut);
-  assign cpl_tail = cpl_live && (tail_end || tail_cont) && tail_take != '0;
-  assign partial_room = pos_t'(BEAT_SLOTS) - pos_t'(partial_q.count);
-  assign fill_take = (tail_take < partial_room) ? tail_take : partial_room;
-  assign rest_take = tail_take - fill_take;
-
-  // Short first beat, closed at the header's receive beat or a later one
-  assign close_head = rd_check.len > 4'(BEAT_SLOTS)
-      && LEN_W'(rd_check.len) < LEN_W'(rd_check.span) + LEN_W'(BEAT_SLOTS);
-  assign close_tail = tail_cont && partial_q.sop
-      && LEN_W'(partial_q.count) + open_left_q > LEN_W'(BEAT_SLOTS)
-      && open_left_q <= LEN_W'(tail_slots) + LEN_W'(BEAT_SLOTS);
-
-  assign push_fill = cpl_tail
-      && (fill_take == partial_room || (tail_end && rest_take == '0) || close_tail);
-  assign push_rest = cpl_tail && tail_end && rest_take != '0;
-  assign push_first = push_fill || cpl_cut;
-  assign push_head = rd_take && (rd_check.fits || close_head);
-
-  always_comb begin
-    fill_beat       = partial_q;
-    fill_beat.count = SLOT_CNT_W'(pos_t'(partial_q.count) + fill_take);
-    fill_beat.eop   = tail_end && rest_take == '0;
-    for (int lane = 0; lane < BEAT_SLOTS; lane++) begin
-      if (pos_t'(lane) >= pos_t'(partial_q.count) && pos_t'(lane) < pos_t'(fill_beat.count)) begin
-        fill_beat.slots[lane] = cur_slots[2'(pos_t'(lane)-pos_t'(partial_q.count))];
-      end
-    end
-
-    rest_beat        = '0;
-    rest_beat.slots  = shift(cur_slots, 2'(fill_take));
-    rest_beat.count  = SLOT_CNT_W'(rest_take);
-    rest_beat.eop    = tail_end;
-
-    // Beats without sop need a slot, which the requester discards
-    abort_beat       = partial_q;
-    abort_beat.eop   = 1'b1;
-    abort_beat.abort = 1'b1;
-    if (!partial_q.sop && partial_q.count == '0) abort_beat.count = SLOT_CNT_W'(1);
-
-    first_beat      = cpl_cut ? abort_beat : fill_beat;
-
-    head_beat       = '0;
-    head_beat.hdr   = rd_hdr_slot;
-    head_beat.slots = shift(cur_slots, 2'(rd_pos + 1'b1));
-    head_beat.count = SLOT_CNT_W'(rd_data);
-    head_beat.sop   = 1'b1;
-    head_beat.eop   = rd_check.fits;
-    head_beat.stamp = rd_stamp;
-
-    partial_d       = partial_q;
-    if (cpl_cut || push_fill) partial_d = '0;
-    if (cpl_tail && !push_fill) partial_d = fill_beat;
-    if (cpl_tail && rest_take != '0 && !tail_end) partial_d = rest_beat;
-    if (rd_take && !rd_check.fits) partial_d = close_head ? '0 : head_beat;
-  end
-
-  assign push_count = 2'(push_first) + 2'(push_rest) + 2'(push_head);
-  assign cpl_pop = cpl_used_q != '0 && rd_cpl_ready_i;
-  assign cpl_used_d = cpl_used_q + (CPL_PTR_W + 1)'(push_count) - (CPL_PTR_W + 1)'(cpl_pop);
-
-  always_ff @(posedge clk_i) begin
-    if (push_first) cpl_fifo_q[cpl_wr_q] <= first_beat;
-    if (push_rest) cpl_fifo_q[cpl_wr_q+CPL_PTR_W'(push_first)] <= rest_beat;
-    if (push_head) cpl_fifo_q[cpl_wr_q+CPL_PTR_W'(push_first)+CPL_PTR_W'(push_rest)] <= head_beat;
-  end
-
-  // ===========================================================================
-  // Write completion beats
-  // ===========================================================================
-  msg_beat_t wr_beat;
-  logic      wr_pop;
-  logic      wr_behind_done;
-  logic      wr_passed;
-
   assign wr_behind_done = wr_after_head && head_p_done;
   assign wr_passed = (wr_onehot & passes_done) != '0;
+  assign wr_stamp = (wr_behind_done && wr_passed) ? p_count_skip
+      : (wr_behind_done || wr_passed) ? p_count_next : p_count_tail;
 
-  always_comb begin
-    wr_beat = '0;
-    wr_beat.hdr = cur_slots[wr_pos];
-    wr_beat.sop = 1'b1;
-    wr_beat.eop = 1'b1;
-    wr_beat.stamp = (wr_behind_done && wr_passed) ? p_count_skip
-        : (wr_behind_done || wr_passed) ? p_count_next : p_count_tail;
-  end
+  assign cpl_open = open_valid_q && !open_drop_q && open_class_q == OPEN_CPL;
 
-  assign wr_pop = wr_used_q != '0 && wr_cpl_ready_i;
-  assign wr_used_d = wr_used_q + (WR_PTR_W + 1)'(wr_take) - (WR_PTR_W + 1)'(wr_pop);
-
-  always_ff @(posedge clk_i) begin
-    if (wr_take) wr_fifo_q[wr_wr_q] <= wr_beat;
-  end
+  pyl_tl_rx_cpl u_cpl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .fresh_i       (fresh),
+      .slots_i       (cur_slots),
+      .cpl_open_i    (cpl_open),
+      .killed_i      (killed),
+      .tail_end_i    (tail_end),
+      .tail_cont_i   (tail_cont),
+      .tail_cut_i    (tail_cut),
+      .tail_abort_i  (tail_abort),
+      .tail_slots_i  (tail_slots),
+      .tail_take_i   (tail_take),
+      .open_left_i   (open_left_q),
+      .rd_take_i     (rd_take),
+      .rd_pos_i      (rd_pos),
+      .rd_hdr_i      (rd_hdr_slot),
+      .rd_len_i      (rd_check.len),
+      .rd_span_i     (rd_check.span),
+      .rd_fits_i     (rd_check.fits),
+      .rd_stamp_i    (rd_stamp),
+      .wr_take_i     (wr_take),
+      .wr_pos_i      (wr_pos),
+      .wr_stamp_i    (wr_stamp),
+      .rd_cpl_valid_o(rd_cpl_valid_o),
+      .rd_cpl_ready_i(rd_cpl_ready_i),
+      .rd_cpl_beat_o (rd_cpl_beat_o),
+      .wr_cpl_valid_o(wr_cpl_valid_o),
+      .wr_cpl_ready_i(wr_cpl_ready_i),
+      .wr_cpl_beat_o (wr_cpl_beat_o),
+      .room_o        (cpl_room),
+      .cpl_received_o(cpl_received),
+      .busy_o        (cpl_busy)
+  );
 
   // ===========================================================================
   // Next open message
@@ -891,8 +784,7 @@ module pyl_tl_rx_parser
   assign hold_pending_d = pending & ~head_taken & ~(rd_take ? rd_onehot : '0)
       & ~(wr_take ? wr_onehot : '0);
   assign hold_valid_d = hold_pending_d != '0;
-  assign tready_d = !hold_valid_d && cpl_used_d <= (CPL_PTR_W + 1)'(CPL_DEPTH - CPL_PUSH_MAX)
-      && wr_used_d <= (WR_PTR_W + 1)'(WR_DEPTH - 1);
+  assign tready_d = !hold_valid_d && cpl_room;
 
   // ===========================================================================
   // Registers
@@ -915,16 +807,8 @@ module pyl_tl_rx_parser
       p_write_q      <= '0;
       np_write_q     <= '0;
       p_count_q      <= '0;
-      partial_q      <= '0;
-      cpl_wr_q       <= '0;
-      cpl_rd_q       <= '0;
-      cpl_used_q     <= '0;
-      wr_wr_q        <= '0;
-      wr_rd_q        <= '0;
-      wr_used_q      <= '0;
       p_received_q   <= 1'b0;
       np_received_q  <= 1'b0;
-      cpl_received_q <= '0;
       no_session_q   <= 1'b0;
       aborted_q      <= 1'b0;
       malformed_q    <= 1'b0;
@@ -948,16 +832,8 @@ module pyl_tl_rx_parser
       p_write_q <= p_write_d;
       np_write_q <= np_write_d;
       p_count_q <= p_count_d;
-      partial_q <= partial_d;
-      cpl_wr_q <= cpl_wr_q + CPL_PTR_W'(push_count);
-      cpl_rd_q <= cpl_rd_q + CPL_PTR_W'(cpl_pop);
-      cpl_used_q <= cpl_used_d;
-      wr_wr_q <= wr_wr_q + WR_PTR_W'(wr_take);
-      wr_rd_q <= wr_rd_q + WR_PTR_W'(wr_pop);
-      wr_used_q <= wr_used_d;
       p_received_q <= (open_live && open_class_q == OPEN_P && tail_end) || (p_accept && head_fits);
       np_received_q  <= (open_live && open_class_q == OPEN_NP && tail_end) || (np_accept && head_fits);
-      cpl_received_q <= 2'(cpl_pop && rd_cpl_beat_o.eop && !rd_cpl_beat_o.abort) + 2'(wr_pop);
       no_session_q <= killed || no_session;
       aborted_q <= open_live && tail_abort;
       malformed_q    <= (open_live && tail_cut) || (has_head && counted_malformed) || p_txn_drop
@@ -974,10 +850,6 @@ module pyl_tl_rx_parser
   // Outputs
   // ===========================================================================
   assign rx_axis_tready_o = tready_q;
-  assign rd_cpl_valid_o = cpl_used_q != '0;
-  assign rd_cpl_beat_o = cpl_fifo_q[cpl_rd_q];
-  assign wr_cpl_valid_o = wr_used_q != '0;
-  assign wr_cpl_beat_o = wr_fifo_q[wr_rd_q];
 
   assign init_valid_o = has_head && is_init && !check.bad && !head_cut;
   assign init_hdr_o = init_hdr_t'(hdr_slot);
@@ -986,15 +858,14 @@ module pyl_tl_rx_parser
 
   assign p_received_o = p_received_q;
   assign np_received_o = np_received_q;
-  assign cpl_received_o = cpl_received_q;
+  assign cpl_received_o = cpl_received;
   assign no_session_o = no_session_q;
   assign aborted_o = aborted_q;
   assign malformed_o = malformed_q;
   assign overdraw_o = overdraw_q;
 
-  assign busy_o = hold_valid_q || cpl_used_q != '0 || wr_used_q != '0 || p_received_q
-      || np_received_q || cpl_received_q != '0 || no_session_q || aborted_q || malformed_q
-      || overdraw_q;
+  assign busy_o = hold_valid_q || cpl_busy || p_received_q || np_received_q || no_session_q
+      || aborted_q || malformed_q || overdraw_q;
 
   // tlast follows from the length fields, and the fields the parser does not
   // check travel on in the slots
@@ -1007,13 +878,7 @@ module pyl_tl_rx_parser
   // ===========================================================================
   `PYL_ASSERT_HANDSHAKE(a_rx_axis, rx_axis_tvalid_i, rx_axis_tready_o, {
                         rx_axis_tdata_i, rx_axis_tkeep_i, rx_axis_tuser_i, rx_axis_tlast_i})
-  `PYL_ASSERT_HANDSHAKE(a_rd_cpl, rd_cpl_valid_o, rd_cpl_ready_i, rd_cpl_beat_o)
-  `PYL_ASSERT_HANDSHAKE(a_wr_cpl, wr_cpl_valid_o, wr_cpl_ready_i, wr_cpl_beat_o)
-  `PYL_ASSERT(a_cpl_no_overflow, cpl_used_q <= (CPL_PTR_W + 1)'(CPL_DEPTH))
-  `PYL_ASSERT(a_wr_no_overflow, wr_used_q <= (WR_PTR_W + 1)'(WR_DEPTH))
   `PYL_ASSERT(a_hold_no_fresh, hold_valid_q |-> !tready_q)
-  `PYL_ASSERT(a_rd_cpl_ready_high, rd_cpl_valid_o |-> rd_cpl_ready_i)
-  `PYL_ASSERT(a_wr_cpl_ready_high, wr_cpl_valid_o |-> wr_cpl_ready_i)
   `PYL_ASSERT(a_one_class_head, $onehot0({p_head_push_o, np_head_push_o, init_valid_o,
                                           credit_valid_o}))
   `PYL_ASSERT(a_one_head_each, $onehot0(head_taken) && $onehot0(rd_onehot) && $onehot0(wr_onehot))
@@ -1026,29 +891,12 @@ module pyl_tl_rx_parser
   `PYL_ASSERT(a_head_behind_wr, has_head && (wr_onehot & (head_onehot - 1'b1)) != '0 |-> wr_take)
   `PYL_ASSERT(a_taken_pending, ((head_taken | rd_onehot | wr_onehot) & ~pending) == '0)
   `PYL_ASSERT(a_first_start_taken, pending != '0 |-> has_head || rd_take || wr_take)
-  `PYL_ASSERT(a_tail_fresh, tail_end || tail_cont || tail_cut || tail_abort || cpl_tail |-> fresh)
+  `PYL_ASSERT(a_tail_fresh, tail_end || tail_cont || tail_cut || tail_abort |-> fresh)
   `PYL_ASSERT(a_hold_open_cpl, hold_valid_q && open_valid_q |-> open_class_q == OPEN_CPL)
   `PYL_ASSERT(a_one_open, !(head_cont && rd_take && rd_check.cont))
-  `PYL_ASSERT(a_hold_one_push, !fresh |-> push_count <= 2'd1)
   `PYL_ASSERT_KNOWN(a_known, {rx_axis_tready_o, rd_cpl_valid_o, wr_cpl_valid_o, busy_o})
-  `PYL_ASSERT(a_partial_short, partial_q.count < SLOT_CNT_W'(BEAT_SLOTS))
-  `PYL_ASSERT(
-      a_cpl_count,
-      rd_cpl_valid_o |-> rd_cpl_beat_o.count <= SLOT_CNT_W'(BEAT_SLOTS) && (rd_cpl_beat_o.sop || rd_cpl_beat_o.count != '0))
-  `PYL_ASSERT(a_cpl_abort_eop, rd_cpl_valid_o && rd_cpl_beat_o.abort |-> rd_cpl_beat_o.eop)
-  `PYL_ASSERT(
-      a_wr_cpl_beat,
-      wr_cpl_valid_o |-> wr_cpl_beat_o.sop && wr_cpl_beat_o.eop && wr_cpl_beat_o.count == '0 && !wr_cpl_beat_o.abort)
-  `PYL_ASSERT(
-      a_short_cpl_one_close,
-      push_rest && partial_q.sop |-> LEN_W'(partial_q.count) + open_left_q > LEN_W'(2 * BEAT_SLOTS))
-  `PYL_COVER(c_three_pushes, push_first && push_rest && push_head)
-  `PYL_COVER(c_close_head, push_head && close_head)
-  `PYL_COVER(c_close_tail, push_fill && close_tail && fill_take != partial_room)
-  `PYL_COVER(c_tail_and_head, push_first && push_head)
   `PYL_COVER(c_four_starts, fresh && rx_axis_tuser_i[BEAT_SLOTS-1:0] == '1)
   `PYL_COVER(c_cut, tail_cut)
-  `PYL_COVER(c_rd_and_wr, push_head && wr_take)
   `PYL_COVER(c_rd_behind_head, rd_take && rd_after_head)
   `PYL_COVER(c_wr_behind_posted, wr_take && wr_after_head && is_p && p_accept)
   `PYL_COVER(c_early_open_in_hold, hold_valid_q && open_valid_q)
