@@ -608,7 +608,9 @@ the four rows left the table, M34 and M37 with their proofs of equivalence,
 and M66 to M69 were drawn for the requester with ``--per-unit 4`` from its
 files as they are now, two control and two data lines like the rows they
 replace. The line numbers of seventeen other rows of the layer were updated
-to where their unchanged lines now stand. M68 (the default of ``last_beat`` in the R return,
+to where their unchanged lines now stand. The receive parser and the
+requester's tag table were then split in two, and M48 and M69 follow their
+unchanged lines into ``pyl_tl_rx_cpl`` and ``pyl_tl_req_order``. M68 (the default of ``last_beat`` in the R return,
 which both branches after it overwrite) is proved equivalent by the proof
 above.
 
