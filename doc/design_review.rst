@@ -703,10 +703,12 @@ known failure.
      - Latency
      - The R return serves one completion at a time in arrival order, and a
        later read of one ID waits until the earlier read of that ID has all
-       its completions (section 5.2).
+       its completions (section 5.2). Open in part: a held read enters the
+       order late under back-to-back read completions (known issues).
      - ``unit/tl_req/rserve_after_chunk``, ``unit/tl_req/rserve_same_id``,
        ``unit/tl_req/rserve_timeout``, ``unit/tl_req/rserve_random``,
-       ``tl/cpl_share_random`` (listed known failure, see the known issues)
+       ``tl/cpl_share_random`` and ``unit/tl_req/rserve_random_reorder_8``
+       (listed known failures, see the known issues)
 
 The review also listed points on which the specification gives no rule that
 verification needs: the event of setting ``CTRL.ENABLE`` and an init received

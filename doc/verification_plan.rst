@@ -701,6 +701,15 @@ Each open issue is listed below with its reason. The list is kept equal to
      - With ``CPL_TIMEOUT`` 0 a lost completion holds its own burst and, as
        completions of one ID are returned in issue order, every later answer
        of that ID until the session ends
+   * - Held read entering the R order late
+     - A read whose completion arrives while an earlier read of its ID still
+       waits for a completion is held, and it is let into the read arrival
+       order only in a cycle in which no read completion is taken. Under
+       back-to-back read completions it enters behind completions of other
+       IDs that arrived after it, against the arrival order of section 5.2
+       of the layer's specification (the order within each ID is kept).
+       ``unit/tl_req/rserve_random_reorder_8`` shows it, and
+       ``unit/tl_req/rserve_random_reorder`` in the coverage build
    * - Gaps in the R return
      - The R return idles for a cycle after the first beat of a read
        completion served straight from the intake, and at some changes from

@@ -328,7 +328,9 @@ Plan, section 6 (Known issues), and the runs that fail in
 `dv/known_failures.txt`. In short: the layer has no layout, a posted burst
 longer than the transmit P queue stalls the write port while the session is
 down, a read completion that waits behind another on R can get its first
-`RVALID` up to 2 cycles past its bound, a long wait behind a
+`RVALID` up to 2 cycles past its bound, a read held behind an earlier read of
+its ID can enter the R order late under back-to-back read completions, a long
+wait behind a
 stalled class can pass the stamp range and stop
 that class, posted writes kept across a session end can land after a lost
 one, and several points of the session rules are open in the specification.
