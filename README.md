@@ -136,7 +136,7 @@ The table below gives the latest result of every make target.
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang clean on the behavioural and the macro build, three waivers with reasons in `rtl/lint/waivers.vlt` |
 | `make elab` | yes | No latch besides the ten clock gates, no loop, no undriven or multiply driven net, no unit output reached from a unit input |
-| `make test` | yes | 345 runs pass, and five runs of the transaction layer fail as listed known failures (`dv/known_failures.txt`) |
+| `make test` | yes | 380 runs pass, one of them listed as a known failure that fails only in the coverage build, and five runs of the transaction layer fail as listed known failures (`dv/known_failures.txt`) |
 | `make coverage` | yes | Link 99.6% line/block and 99.2% branch, transaction layer 99.7% and 99.5%, every cover point hit but two of the transaction layer, waived with their reasons |
 | `make formal` | yes | Unbounded at the reduced size, bounded at the shipped size (above) |
 | `make mutants` | yes | 56 of 60 killed, three proved equivalent, one (M53) waived on its reason |
