@@ -2289,6 +2289,14 @@ module tb_tl_rx;
       run_shape("[CPL_WR, CPL_RD header, d0, d1] [d2, d3, CPL_WR]");
       shape_q = '{shape_cpl_rd(1, relaxed), shape_cpl_rd(6, relaxed), shape_cpl_wr(relaxed)};
       run_shape("[CPL_RD header, d0, CPL_RD header, d0] [d1 to d4] [d5, CPL_WR]");
+
+      // A completion past nine slots, which the requester drops, closes its
+      // full beat and its last beat in the cycle of the next one's header.
+      // Section 7.5 bounds no such completion, so only the beats are checked.
+      wait_quiet();
+      send(shape_cpl_rd(9, relaxed), 1'b1);
+      send(shape_cpl_rd(1, relaxed), 1'b1);
+      wait_quiet();
     end
     final_checks(1'b1);
     $display("MEASURE %s %0d completions on time, %0d behind their own stream", test_name,
