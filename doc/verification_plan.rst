@@ -683,12 +683,12 @@ Each open issue is listed below with its reason. The list is kept equal to
      - They leave out time, flit contents and the replay count, and the
        replay model runs near its five-minute limit on a loaded host.
    * - Transaction layer layout not run
-     - ``make synth-tl`` measured 413,363 cells, a worst setup slack of
-       +807.6 ps and a worst hold slack of +54.1 ps at the slow corner before
-       placement (+1,456.7 ps and +0.4 ps at the fast corner), with no path
+     - ``make synth-tl`` measured 416,762 cells, a worst setup slack of
+       +818.0 ps and a worst hold slack of +54.1 ps at the slow corner before
+       placement (+1,462.9 ps and +0.4 ps at the fast corner), with no path
        through a unit. Each of the layer's four large units is past 40,000
-       cells (the requester 154,809, the completer 105,363, the transmitter
-       79,864, the receiver 66,580), and their layouts were not run. The fast
+       cells (the requester 156,186, the completer 107,481, the transmitter
+       80,304, the receiver 66,044), and their layouts were not run. The fast
        corner's hold slack of +0.4 ps before placement leaves no margin, and
        timing repair in a layout is expected to add hold buffers
    * - Transaction layer Murphi model

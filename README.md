@@ -142,7 +142,7 @@ The table below gives the latest result of every make target.
 | `make mutants` | yes | 56 of 60 killed, three proved equivalent, one (M53) waived on its reason |
 | `make model` | no | The init model passed after its width rules changed (8,431,695 states, 189 s). The replay and transaction-layer models passed when last run (Poissy-LL Model Check, sections 3 and 7.3) and have not changed since |
 | `make synth` | no | 169,411 cells, no failing path, no path through a unit (below) |
-| `make synth-tl` | no | Transaction layer: 413,363 cells, no failing path, no path through a unit |
+| `make synth-tl` | no | Transaction layer: 416,762 cells, no failing path, no path through a unit |
 | `make pnr` | no | 9 of 11 units clean, 2 not finished (below) |
 | `make gatesim` | no | PASS, two netlist instances, 300 messages each way with a width change |
 
@@ -306,8 +306,8 @@ delay, except where the run is in `dv/tl`.
 | Mixed traffic both ways with byte errors, flit corruption, a width change and standby | no loss, duplicate, ordering violation or hang | none | `tl_sys/mixed_noisy` |
 
 `make synth-tl` (outside CI) synthesized the whole layer for ASAP7 with its
-RAM banks in fakeram and fakeregfile macros: 413,363 cells, worst setup slack
-+807.6 ps and worst hold slack +54.1 ps at the slow corner (+1,456.7 ps and
+RAM banks in fakeram and fakeregfile macros: 416,762 cells, worst setup slack
++818.0 ps and worst hold slack +54.1 ps at the slow corner (+1,462.9 ps and
 +0.4 ps at the fast corner) with the 3,000 ps clock, before placement. The
 worst path runs from `rx_axis_tkeep_i` into the write data of the receive
 NP queue's RAM, and its report lists no timed path that enters and leaves one
