@@ -39,7 +39,12 @@ FORMAL_SVA_TESTS_tl_req := split_chunk_random session_end_midtraffic reset_midtr
 FORMAL_SVA_TESTS_tl_tx  := random_mix credit_updates init session_end reset_midtraffic
 FORMAL_SVA_TESTS_tl_rx  := rx_random rx_session rx_enable rx_reset rx_enable_quiet
 FORMAL_SVA_FLAGS        := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
-                           --x-assign unique --x-initial unique -Irtl -Idv/tb -CFLAGS -O1 -j 2
+                           --x-assign unique --x-initial unique -Irtl -Idv/tb -j 2
+
+# The receiver bench's C++ takes many minutes to optimize, as in make test
+FORMAL_SVA_OPT_tl_req   := -O1
+FORMAL_SVA_OPT_tl_tx    := -O1
+FORMAL_SVA_OPT_tl_rx    := -O0
 
 .PHONY: formal formal-deep formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \
         $(addprefix formal-deep-,$(FORMAL_LINK)) $(addprefix formal-sva-,$(FORMAL_SVA_BENCHES))
@@ -88,7 +93,8 @@ formal-sva:
 # must pass with no assertion or assumption of the checker failing
 $(addprefix formal-sva-,$(FORMAL_SVA_BENCHES)): formal-sva-%:
 	mkdir -p $(FORMAL_DIR)/sva_$*
-	verilator $(FORMAL_SVA_FLAGS) --top-module tb_$* -f dv/unit/$*/tb.f $(FORMAL_SVA_FILE_$*) \
+	verilator $(FORMAL_SVA_FLAGS) -CFLAGS $(FORMAL_SVA_OPT_$*) --top-module tb_$* \
+	  -f dv/unit/$*/tb.f $(FORMAL_SVA_FILE_$*) \
 	  -Mdir $(FORMAL_DIR)/sva_$*/obj -o sim > $(FORMAL_DIR)/sva_$*/build.log
 	set -e; for test in $(FORMAL_SVA_TESTS_$*); do \
 	  args=$$(awk -v name=$$test '$$1 == name { $$1 = ""; print }' dv/unit/$*/tests.txt); \
