@@ -137,7 +137,7 @@ The table below gives the latest result of every make target.
 | `make lint` | yes | Verilator `-Wall` and slang clean on the behavioural and the macro build, three waivers with reasons in `rtl/lint/waivers.vlt` |
 | `make elab` | yes | No latch besides the ten clock gates, no loop, no undriven or multiply driven net, no unit output reached from a unit input |
 | `make test` | yes | 380 runs pass, one of them listed as a known failure that fails only in the coverage build, and five runs of the transaction layer fail as listed known failures (`dv/known_failures.txt`) |
-| `make coverage` | yes | Link 99.6% line/block and 99.2% branch, transaction layer 99.7% and 99.5%, every cover point hit but two of the transaction layer, waived with their reasons |
+| `make coverage` | yes | Link 99.6% line/block and 99.2% branch, transaction layer 99.7% and 99.7%, every cover point hit but two of the transaction layer, waived with their reasons |
 | `make formal` | yes | Unbounded at the reduced size, bounded at the shipped size (above) |
 | `make mutants` | yes | 56 of 60 killed, three proved equivalent, one (M53) waived on its reason |
 | `make model` | no | The init model passed after its width rules changed (8,431,695 states, 189 s). The replay and transaction-layer models passed when last run (Poissy-LL Model Check, sections 3 and 7.3) and have not changed since |
@@ -314,7 +314,7 @@ NP queue's RAM, and its report lists no timed path that enters and leaves one
 unit.
 
 `make elab` checks the layer as it checks the link. `make coverage` measures
-the layer's RTL from its own benches (99.7% of line points, 99.5% of branch
+the layer's RTL from its own benches (99.7% of line points, 99.7% of branch
 points, every cover point hit but two that are waived with their reasons),
 `make formal` proves its requester FIFO,
 transmit credit counts and receive session rules (`formal/`), and
